@@ -1,0 +1,357 @@
+Uaru-LPM architecture
+=====================
+
+Uaru-LPM is one clock domain with one fixed-latency lookup pipeline that never stalls. Every table sits
+in single-port SRAM with SECDED. The update path reaches the tables only in maintenance bubbles, which
+are pipeline slots that carry no key. Route updates are made in hardware by copy-on-write and a single
+committing word write, and a freed block goes back to its allocator only after every key that could
+still read it has passed the last table read.
+
+The port-level behaviour is specified in the interface specification. This note describes how the
+block meets it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Job
+   * - Key intake
+     - ``uaru_key_intake``
+     - Key port, profile and VRF select, CRC-32 flow hash, key numbering, bubble insertion, credits
+   * - Route lookup
+     - ``uaru_route_lookup`` and the trie level modules
+     - Root table, trie levels 2 to 11, route result memory, route source select
+   * - Next hop
+     - ``uaru_nexthop``
+     - ECMP group read, member slot select, member read, next-hop read, result format
+   * - Result output
+     - ``uaru_result_out``
+     - Result FIFO and the result port
+   * - Route update engine
+     - ``uaru_route_engine``, ``uaru_buddy_alloc``, ``uaru_reclaim_queue``
+     - Insert, delete and modify by copy-on-write, allocators, reclamation
+   * - Memory fabric
+     - ``uaru_fabric``, ``uaru_ecc_ram`` and the SRAM wrappers
+     - Ordered maintenance access, init engine, SECDED, error log
+   * - Host interface
+     - ``uaru_host_if``
+     - Command parser and sequencer, table writer, completions, CSRs, interrupt
+
+The host table, the long-prefix table, the ACL, the counters and the scrubber are not built yet. The
+package reserves their memory ids, stages and requester ports.
+
+::
+
+        s_key_axis                                                      m_result_axis
+            |                                                                 ^
+            v                                                                 |
+     +-------------+   +----------------------------+   +-----------+   +------------+
+     | key intake  |-->| route lookup               |-->| next hop  |-->| result out |
+     | stages 0-4  |   | root, levels 2-11, results |   | ECMP, NH  |   | FIFO       |
+     +-------------+   | stages 4-40                |   | 40-50     |   +------------+
+            ^          +----------------------------+   +-----------+
+            | pending         ^ ordered accesses in bubbles ^
+     +-------------+   +-------------------------------------------+
+     | host if     |-->| memory fabric: arbiter, init, error log   |
+     | cmd, cpl,   |   +-------------------------------------------+
+     | CSR, irq    |           ^
+     +-------------+   +----------------------+
+            |--------->| route update engine  |
+                       | allocators, reclaim  |
+                       +----------------------+
+
+Pipeline
+--------
+
+Stage n is the cycle n clocks after a key's acceptance. Each record travels with a slot descriptor
+(``slot_t``) that says whether it holds a key or a bubble, and carries the bubble sequence number and
+the key number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stages
+     - Work
+   * - 0 to 4
+     - Accept, profile, VRF, CRC-32 over the 5-tuple
+   * - 4 to 37
+     - Trie levels 1 to 11, three cycles each (read, correct, bitmap and popcount)
+   * - 37 to 40
+     - Route result memory read and correct, source select
+   * - 41 to 44
+     - ECMP group read and correct, multiply, add
+   * - 45 to 47
+     - Member slot read and correct
+   * - 47 to 50
+     - Next-hop read and correct, result format
+   * - 50 to 52
+     - Result FIFO, ``tvalid`` at L = 52
+
+A memory's address is presented in its access stage and its corrected data is registered two cycles
+later. IPv4 keys pass levels 7 to 11 without a read, as does any key whose trie path has ended.
+
+Credits
+~~~~~~~
+
+The intake counts keys accepted and not yet handed over on the result port. It asserts ``tready`` for
+the next cycle only while that count, after this cycle, is at most L. A key accepted under that rule
+has at most L results ahead of it, all accepted earlier, so with no stall during its flight they have
+all left by the time its own result reaches the FIFO, and it leaves exactly L cycles after acceptance.
+The FIFO has 64 entries, above the L + 1 that can be outstanding. ``tready`` is a register, so there
+is no combinational path from ``m_result_axis_tready`` to ``s_key_axis_tready``.
+
+Maintenance bubbles and ordered accesses
+----------------------------------------
+
+Every slot that carries no key is a bubble. The intake emits one in every cycle in which it accepts no
+key, and while any command or reclamation is pending it forces one at phase 7 of a modulo-8 phase
+counter, which is the one way maintenance costs a key slot. Bubbles carry an incrementing 16-bit
+sequence number and the number of keys accepted before them.
+
+Executors (the host table writer, the route engine, and later the ACL writer, counters and scrubber)
+post requests to one queue in the fabric in posting order. The queue's head is broadcast to every
+memory with ``min_seq``, the sequence number of the bubble that performed the previous access. A
+memory performs the head when it names that memory and the slot in the memory's access stage is a
+bubble no older than ``min_seq``. The head is then removed in the same cycle, so no second bubble can
+perform it, and ``min_seq`` takes the performing bubble's number.
+
+- Every command access, reads included, is performed in posting order, each in a bubble no older than
+  the previous one. A key therefore sees a prefix of the write sequence at every memory, never a commit
+  before its fills and never a later command's write before an earlier one's.
+- A read posted after a write to the same word returns the written data, even across commands.
+- A command's last write is its commit. The commit point is the key number carried by the bubble that
+  performed it. Keys behind that bubble see the command at every memory, and keys ahead of it see none
+  of it.
+- The fabric tracks the newest bubble that has passed the last table stage (stage 50). A completion
+  leaves, and a detached block is reclaimed, only after the command's last bubble has passed it.
+  While the queue is idle, ``min_seq`` follows that retired number, so 16-bit wrap never makes a new
+  bubble look older.
+- SYNC posts a barrier that the fabric performs with the first bubble at stage 1.
+
+Commands run one at a time. The next command may post while the previous one waits for its bubble to
+retire, because the queue keeps their accesses in order.
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words (full size)
+     - Data bits
+     - Access stage
+   * - Trie level 1 (roots)
+     - 512 (256 VRFs x 2 families)
+     - 243
+     - 4
+   * - Trie levels 2 to 11
+     - 16K, 32K, 64K, 16K, 32K, 32K, 32K, 8K, 8K, 4K
+     - 224
+     - 7, 10, ... 34
+   * - Route results
+     - 128K
+     - 72 (four results)
+     - 37
+   * - ECMP groups
+     - 4K
+     - 32
+     - 41
+   * - ECMP member slots
+     - 64K
+     - 16
+     - 45
+   * - Next hops
+     - 64K
+     - 32
+     - 47
+
+Each word carries SECDED check bits over the whole word. A RAM wrapper maps arrays over 4,096 bits onto
+tiles of the ASAP7 fakeram macros in synthesis and keeps smaller arrays as flops.
+
+Trie format
+-----------
+
+The trie is a tree bitmap of stride 6. A node at level k stands for a 6(k-1)-bit path and holds the
+prefixes of lengths 6k-5 to 6k below it, so level 4 holds /19 to /24 and the dominant /24 sits with its
+siblings in one node.
+
+.. list-table:: Node word (``trie_node_t``, 224 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - reserved
+     -
+   * - 126:1
+     - ``int_bitmap``
+     - Prefixes held by the node. Bit (2^r - 2) + v stands for relative length r (1 to 6) and the top
+       r bits v of the node's 6-bit chunk
+   * - 190:127
+     - ``ext_bitmap``
+     - Children, one bit per 6-bit chunk value
+   * - 206:191
+     - ``child_base``
+     - First word of the child block in the next level's bank
+   * - 223:207
+     - ``result_base``
+     - First word of the result block in the route result memory
+
+The root word (``trie_root_t``, 243 bits) is a node word with the /0 route on top: bits 241:224 hold
+the default route result and bit 242 marks it valid. The root of a VRF and family is at address
+{family, VRF}.
+
+- Level k uses address bits 127 - 6(k-1) down to 122 - 6(k-1) of the 128-bit trie address. An IPv4
+  address is placed in the top 32 bits.
+- Children are stored contiguously in chunk order. A child's word is at ``child_base`` plus the
+  number of ``ext_bitmap`` bits set below its chunk.
+- Results are stored contiguously in ``int_bitmap`` order, four 18-bit results per word. The result
+  of bitmap index i has rank equal to the number of ``int_bitmap`` bits set below i, and sits in word
+  ``result_base`` + rank / 4, lane rank mod 4.
+- Each level finds its longest internal match and carries the best match so far. The result memory is
+  read once, after level 11.
+- IPv4 /1 to /31 use levels 1 to 6, and IPv6 /1 to /64 use levels 1 to 11. IPv4 /32 and IPv6 /128
+  belong to the host table, and IPv6 /65 to /127 to the long-prefix table, both not built yet.
+
+Route updates
+-------------
+
+The route engine runs one route command at a time and reaches the tables only through the ordered
+queue. Allocator state is private to the engine, so allocation costs no slot.
+
+- A walk reads the root and the node at each level along the prefix, and records every node word and
+  its address.
+- An insert into an existing node allocates a result block one entry larger, fills it with the new
+  entry in rank order, and rewrites the node word in place (the commit).
+- An insert whose path ends early builds the missing nodes bottom up in fresh blocks, copies the
+  parent's child block one word larger with the new child in chunk order, and rewrites the parent's
+  word (the commit).
+- A delete copies the result block one entry smaller. A node left with no prefix and no child is
+  removed from its parent's child block, and this cascades upward. The commit is the highest rewritten
+  word, and every detached block goes to the reclaim queue.
+- A modify rewrites the one result word in place. The /0 route is a single root-word write.
+- Every block an insert needs is allocated before the first write. If an allocation fails, the blocks
+  already taken go straight back, nothing is written, and the command completes with OUT_OF_MEMORY.
+- An uncorrectable read on any command path aborts the command before its commit with ECC_ERROR.
+
+Allocation and reclamation
+--------------------------
+
+Each trie bank from level 2 and the route result memory has a buddy allocator with blocks of 1 to 64
+words. Its state sits in its own flops and memories, never in the table bank, and every allocation or
+free finishes in a bounded number of cycles without a search loop over a RAM. A freed block enters the
+reclaim queue tagged with the sequence number of the committing bubble, and it returns to the
+allocator only after that bubble has passed stage 50. A full reclaim queue holds the engine off and
+never drops a block.
+
+Each allocator keeps a delete reserve of one free block of every order. Inserts never take it, so a
+delete always finds the one new block it needs, even in a full bank. The block that the delete frees
+refills the reserve after its grace period. ALLOC_FREE leaves the reserve out.
+
+Bank sizes
+----------
+
+The banks are sized from the prefix-length mix of the router, an IPv4 table of 256K routes and an IPv6
+table of 64K routes over 256 VRFs, with VRF tables other than the global one clustered under a few
+aggregates.
+
+- IPv4: about 55% /24, 10% /23, 20% /20 to /22 and 15% shorter.
+- IPv6: about 45% /48, 15% /32, 20% /36 to /44, 10% /29 to /31, and the rest /56 and /64.
+
+A bank at level k holds one word per level-k node, that is per distinct 6(k-1)-bit path that leads to
+a route of length above 6(k-1). We estimate that count per level from the mix and double it, because a
+child block is rounded up to a power of two and a copy-on-write needs a second block while the first
+waits for its grace period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Lengths
+     - Routes that need nodes there
+     - Nodes (estimate)
+     - Words needed
+     - Bank
+   * - 2
+     - /7 to /12
+     - every route longer than /6, per VRF and family
+     - 7K (512 roots with about 14 populated /6 paths)
+     - 14K
+     - 16K
+   * - 3
+     - /13 to /18
+     - every route longer than /12
+     - 15K (4K /12 paths in the global IPv4 table, 40 in each other VRF, 1K IPv6)
+     - 30K
+     - 32K
+   * - 4
+     - /19 to /24
+     - IPv4 /19 to /24 (about 80% of IPv4), IPv6 past /18
+     - 29K (about 6 /24s and 2 /20 to /23 per populated /18)
+     - 58K
+     - 64K
+   * - 5
+     - /25 to /30
+     - IPv4 /25 to /31 (rare), IPv6 /29 and longer
+     - 7K
+     - 14K
+     - 16K
+   * - 6
+     - /31 to /36
+     - IPv6 /32 (15%), /36, and everything longer
+     - 14K
+     - 28K
+     - 32K
+   * - 7
+     - /37 to /42
+     - IPv6 /37 and longer (about 70% of IPv6)
+     - 15K
+     - 30K
+     - 32K
+   * - 8
+     - /43 to /48
+     - IPv6 /43 to /48 (about 50% of IPv6) and longer
+     - 15K (about 2 /48s per /42 path)
+     - 30K
+     - 32K
+   * - 9
+     - /49 to /54
+     - IPv6 /56 and /64 (5%)
+     - 3K
+     - 6K
+     - 8K
+   * - 10
+     - /55 to /60
+     - IPv6 /56 and /64
+     - 3K
+     - 6K
+     - 8K
+   * - 11
+     - /61 to /66
+     - IPv6 /64
+     - 1.6K
+     - 3.2K
+     - 4K
+
+The route result memory holds 320K results at four per word, which is 80K words. Rounding each node's
+result block up to a power of two costs about half again on average, so it has 128K words. A table
+that does not fit its bank completes the insert with OUT_OF_MEMORY and leaves the table unchanged.
+
+All depths are parameters of the package, so tests can build small (``UARU_SIZE_SMALL``), but the
+shipped build has the sizes above.
+
+Memory errors
+-------------
+
+Every table word is SECDED-protected over the whole word. A lookup read corrects one bit and flags
+two. A key that sees an uncorrectable error anywhere in its path leaves with LOOKUP_ERROR and no next
+hop. Every error is counted and logged with its memory id, address and syndrome, in one of two logs
+(uncorrectable and corrected) so that a hot corrected word cannot hide an uncorrectable one. A command
+that reads an uncorrectable word aborts before its commit and never writes the failed data back under
+a fresh codeword.

@@ -1,0 +1,703 @@
+Uaru-LPM interface specification
+================================
+
+Uaru-LPM takes one lookup key per clock on a 512-bit AXI4-Stream port and returns one result per key,
+in key order, on a 128-bit AXI4-Stream port. A control CPU changes the tables with commands on a
+128-bit AXI4-Stream port and receives one completion per command on another. Registers sit on an
+AXI4-Lite port. Everything runs on one clock.
+
+This note is the reference for verification. Every field, rule and number that a testbench needs is
+given here once. The package ``uaru_pkg`` and the C header ``sw/include/uaru_regs.h`` carry the same
+values.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - The one clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously, released synchronously inside the block
+   * - ``s_key_axis_tvalid/tready/tdata/tlast``
+     - in
+     - 512
+     - Keys, one key per beat. ``tlast`` is ignored
+   * - ``m_result_axis_tvalid/tready/tdata/tlast``
+     - out
+     - 128
+     - Results in key order. ``tlast`` is always 1
+   * - ``s_cmd_axis_tvalid/tready/tdata/tlast``
+     - in
+     - 128
+     - Commands, ``tlast`` on the last beat of each command
+   * - ``m_cpl_axis_tvalid/tready/tdata/tlast``
+     - out
+     - 128
+     - Completions in command order, ``tlast`` on the last beat of each completion
+   * - ``s_csr_axil_*``
+     - in
+     - 32
+     - AXI4-Lite registers, 12-bit byte address, 32-bit data, ``awprot`` and ``arprot`` ignored
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set
+
+All AXI4-Stream ports follow the usual rules. A source holds ``tvalid`` and its data until ``tready``.
+Fields marked reserved must be written as zero and read as zero.
+
+Reset and initialization
+------------------------
+
+The block has one clock domain, so a reset always resets the whole block. When ``rst_n`` is asserted,
+every key, result, command and completion in flight is discarded, every counter and register returns
+to its reset value, and all routing state is forgotten. The table memories are not reset directly.
+After ``rst_n`` is released, an init engine writes an all-zero codeword into every word of every
+table, which is the empty entry of every table, and the update engine initializes its allocators.
+
+- ``s_key_axis_tready`` and ``s_cmd_axis_tready`` stay low from reset until init is done. Keys and
+  commands offered earlier wait.
+- The CSR port accepts and answers accesses from the first cycle after ``rst_n`` is released.
+  ``STATUS.INIT_DONE`` reads 1 once init is done, and ``INIT_PROGRESS`` counts the table words
+  cleared so far. Init takes one cycle per word of the deepest table plus a few cycles (the full-size
+  build needs about 131,100 cycles).
+- ``m_result_axis_tvalid`` and ``m_cpl_axis_tvalid`` are low during reset and init.
+
+Keys
+----
+
+A key beat has the following fields. IPv4 addresses sit in bits 31:0 of their 128-bit fields, and the
+upper bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``tag``
+     - Returned unchanged in the result
+   * - 21:16
+     - ``ingress_class``
+     - Selects one of 64 profiles
+   * - 22
+     - ``family``
+     - 0 IPv4, 1 IPv6
+   * - 31:24
+     - ``vrf``
+     - VRF, unless the profile overrides it
+   * - 47:32
+     - ``pkt_len``
+     - Packet length in bytes (for the counters)
+   * - 175:48
+     - ``src_addr``
+     - Source address
+   * - 303:176
+     - ``dst_addr``
+     - Destination address, the lookup address
+   * - 311:304
+     - ``proto``
+     - IP protocol
+   * - 327:312
+     - ``src_port``
+     - Source port
+   * - 343:328
+     - ``dst_port``
+     - Destination port
+   * - 349:344
+     - ``dscp``
+     - DSCP
+   * - 357:350
+     - ``tcp_flags``
+     - TCP flags
+   * - 511:358, 23
+     - reserved
+     -
+
+The profile of the key's ingress class decides what happens to it (see ``PROFILE`` below). With
+``route_enable`` clear, the key makes no route lookup and its result has status ``BYPASS``. With
+``vrf_override`` set, the profile's VRF replaces the key's.
+
+Flow hash
+~~~~~~~~~
+
+The flow hash is zlib's CRC-32 (reflected polynomial 0xEDB88320, initial value and final XOR
+0xFFFFFFFF) over the 5-tuple bytes in this order, each field most significant byte first:
+
+- IPv4 (13 bytes): source address (4), destination address (4), protocol (1), source port (2),
+  destination port (2).
+- IPv6 (37 bytes): source address (16), destination address (16), protocol (1), source port (2),
+  destination port (2).
+
+The result carries the hash, so ``zlib.crc32`` of those bytes must equal ``flow_hash``.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``tag``
+     - The key's tag
+   * - 19:16
+     - ``status``
+     - 0 FORWARD, 1 NO_ROUTE, 2 DENY, 3 LOOKUP_ERROR, 4 BYPASS
+   * - 22:20
+     - ``source``
+     - Route that decided: 0 none, 1 default (/0), 2 trie, 3 long prefix, 4 host, 5 ACL redirect
+   * - 39:24
+     - ``next_hop``
+     - Next-hop index
+   * - 47:40
+     - ``egress_port``
+     - From the next-hop entry
+   * - 63:48
+     - ``rewrite_idx``
+     - From the next-hop entry
+   * - 64
+     - ``drop``
+     - From the next-hop entry
+   * - 65
+     - ``punt``
+     - From the next-hop entry
+   * - 66
+     - ``acl_hit``
+     - A rule matched (0 until the ACL is built)
+   * - 67
+     - ``acl_count``
+     - The matched rule counts (0 until the ACL is built)
+   * - 71:68
+     - ``qos``
+     - QoS class (0 until the ACL is built)
+   * - 85:72
+     - ``rule_id``
+     - Matched rule (0 until the ACL is built)
+   * - 119:88
+     - ``flow_hash``
+     - CRC-32 flow hash of the key
+   * - 127:120
+     - ``match_len``
+     - Length of the matched prefix (0 for the /0 route and when nothing matched)
+   * - 23, 87:86
+     - reserved
+     -
+
+The result of a key is decided as follows.
+
+1. ``route_enable`` clear in the key's profile gives ``BYPASS`` with source none and zero next-hop
+   fields.
+2. An uncorrectable memory error on any table read in the key's path gives ``LOOKUP_ERROR`` with
+   source none and zero next-hop fields. A key never leaves with a wrong next hop.
+3. Otherwise the longest prefix of the key's VRF and family that covers ``dst_addr`` is the route.
+   Precedence is host table, then long-prefix table, then the trie, then the /0 route, and among trie
+   routes the longest wins. No route gives ``NO_ROUTE`` with source none and zero next-hop fields.
+4. A route to a next hop gives ``FORWARD`` with ``next_hop`` equal to the route's index and the
+   next-hop entry's fields.
+5. A route to an ECMP group reads the group. A group whose ``slot_count`` is 0 gives ``NO_ROUTE``
+   with the route's source. Otherwise the member slot is
+   ``slot_base + ((flow_hash[15:0] * slot_count) >> 16)`` and the member slot's next-hop index is
+   the next hop, giving ``FORWARD``.
+
+``flow_hash`` and ``tag`` are valid in every result. ``match_len`` is valid with ``FORWARD`` and with
+``NO_ROUTE`` from an empty group.
+
+Latency and throughput
+~~~~~~~~~~~~~~~~~~~~~~
+
+The latency L is 52 clocks for every key and family (``CONFIG.LATENCY``). A key accepted in cycle t
+has its result's ``tvalid`` asserted in cycle t + L, provided the result port did not stall
+(``tvalid`` high and ``tready`` low) in any cycle from t to t + L - 1. After a stall the latency
+returns to L for every key accepted after the stall ends.
+
+- With no maintenance pending, ``s_key_axis_tready`` stays high, so one key is accepted per clock
+  while results are drained.
+- While a command executes, one cycle in eight is a maintenance bubble, in which ``tready`` is low.
+  At least 7 keys are accepted in every 8 clocks.
+- ``s_key_axis_tready`` depends only on internal state, never combinationally on an input.
+- Keys accepted but not yet handed over on the result port never exceed L + 1. When the result port
+  stalls, ``s_key_axis_tready`` falls once that limit is reached, so no result is ever dropped.
+
+Commands
+--------
+
+A command is one to five 128-bit beats. The first beat is the header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of beat 0
+     - Field
+     - Description
+   * - 7:0
+     - ``opcode``
+     - See the opcode table
+   * - 11:8
+     - ``beats``
+     - Number of beats in the command, header included
+   * - 15:12
+     - reserved
+     -
+   * - 31:16
+     - ``tag``
+     - Returned in the completion
+   * - 127:32
+     - payload
+     - Payload bits 95:0
+
+The payload P is the header's bits 127:32 followed by the later beats, so beat n (n >= 1) carries
+P[96 + 128n - 1 : 96 + 128(n - 1)].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Beats
+     - Payload
+   * - 0x01
+     - ROUTE_ADD
+     - 2
+     - P[7:0] prefix length, P[8] family, P[23:16] VRF, P[41:24] route result, P[223:96] prefix
+   * - 0x02
+     - ROUTE_DEL
+     - 2
+     - As ROUTE_ADD, route result ignored
+   * - 0x03
+     - ROUTE_MOD
+     - 2
+     - As ROUTE_ADD, the new route result
+   * - 0x10
+     - NH_WRITE
+     - 1
+     - P[15:0] next-hop index, P[47:16] next-hop entry
+   * - 0x11
+     - ECMP_GROUP
+     - 1
+     - P[15:0] group index (below 4,096), P[47:16] group entry
+   * - 0x12
+     - ECMP_MEMBER
+     - 1
+     - P[15:0] member slot, P[31:16] next-hop index
+   * - 0x20
+     - ACL_NODE
+     - 2
+     - Not built yet, completes with UNSUPPORTED
+   * - 0x21
+     - ACL_RULE
+     - 5
+     - Not built yet, completes with UNSUPPORTED
+   * - 0x22
+     - ACL_ROOT
+     - 2
+     - Not built yet, completes with UNSUPPORTED
+   * - 0x23
+     - ACL_SWITCH
+     - 1
+     - Not built yet, completes with UNSUPPORTED
+   * - 0x30
+     - COUNTER_READ
+     - 1
+     - Not built yet, completes with UNSUPPORTED
+   * - 0x40
+     - MEM_READ
+     - 1
+     - P[5:0] memory id, P[31:8] word address
+   * - 0x41
+     - MEM_WRITE
+     - 5
+     - P[5:0] memory id, P[31:8] word address, P[47:32] check bits, P[48] encode, P[607:96] data
+   * - 0x42
+     - MEM_INJECT
+     - 1
+     - Not built yet, completes with UNSUPPORTED
+   * - 0x50
+     - SYNC
+     - 1
+     - None
+
+Unused payload bits are reserved.
+
+A route result (18 bits) is a kind in bits 17:16 (0 next hop, 1 ECMP group, 2 and 3 invalid) and an
+index in bits 15:0. A prefix is 128 bits, and an IPv4 prefix sits in bits 31:0 with the upper bits
+ignored. Prefix bits beyond the prefix length are ignored.
+
+The next-hop entry is ``egress_port`` in bits 7:0, ``rewrite_idx`` in 23:8, ``drop`` in 24 and
+``punt`` in 25, with bits 31:26 reserved. The ECMP group entry is ``slot_base`` in bits 15:0 and
+``slot_count`` (0 to 4,096) in 28:16, with bits 31:29 reserved. A group's members are the next-hop
+indexes in member slots ``slot_base`` to ``slot_base + slot_count - 1``. Weights are expressed by
+repeating a member in several slots, so a rebalance rewrites only the slots whose member changes.
+
+Command checks
+~~~~~~~~~~~~~~
+
+Each opcode has the fixed beat count of the table. A command whose ``beats`` field differs from it,
+whose ``tlast`` does not arrive on exactly that beat, or whose opcode is unknown completes with
+BAD_COMMAND. The block then discards beats up to and including the next ``tlast`` and takes the beat
+after it as a new header. Other BAD_COMMAND cases:
+
+- ROUTE_*: an IPv4 length above 32, an IPv6 length above 128, or a route result of kind 2 or 3
+  (ROUTE_ADD and ROUTE_MOD).
+- NH_WRITE, ECMP_GROUP, ECMP_MEMBER: an index at or above the table's depth, or a ``slot_count``
+  above 4,096.
+- MEM_READ, MEM_WRITE: a memory id that names no built memory, or an address at or above its depth.
+
+ROUTE_* commands for IPv4 /32 and IPv6 /65 to /128 complete with UNSUPPORTED, because the host table
+and the long-prefix table are not built yet.
+
+Command semantics
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect and status
+   * - ROUTE_ADD
+     - Adds the prefix with its route result to the VRF and family. EXISTS if the prefix is present
+       (the table is unchanged). OUT_OF_MEMORY if a trie bank or the result memory has no block for
+       it (the table is unchanged).
+   * - ROUTE_DEL
+     - Removes the prefix. NOT_FOUND if it is absent.
+   * - ROUTE_MOD
+     - Replaces the route result of a present prefix. NOT_FOUND if it is absent.
+   * - NH_WRITE, ECMP_GROUP, ECMP_MEMBER
+     - Writes one table entry.
+   * - MEM_READ
+     - Returns the stored codeword of one word with its syndrome. Changes nothing.
+   * - MEM_WRITE
+     - Writes one word. With ``encode`` set, the check bits are computed from the data. With
+       ``encode`` clear, the data and check bits are stored as given, so a test can plant a single or
+       double bit error. Allocator state is not changed.
+   * - SYNC
+     - Changes nothing. Its commit point is the first key number that sees every earlier command.
+
+The /0 route of a VRF and family is a route like any other (length 0) and is added, deleted and
+modified with the same commands.
+
+An uncorrectable error on any read that a route command makes aborts it before its commit with status
+ECC_ERROR and the table unchanged. The block never writes data that failed its check back under a
+fresh codeword.
+
+Completions
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of beat 0
+     - Field
+     - Description
+   * - 7:0
+     - ``opcode``
+     - The command's opcode (the received byte, also for BAD_COMMAND)
+   * - 11:8
+     - ``beats``
+     - Beats in the completion (5 for MEM_READ, otherwise 1)
+   * - 31:16
+     - ``tag``
+     - The command's tag
+   * - 39:32
+     - ``status``
+     - 0 OK, 1 EXISTS, 2 NOT_FOUND, 3 OUT_OF_MEMORY, 4 TABLE_FULL, 5 BAD_COMMAND, 6 ECC_ERROR,
+       7 UNSUPPORTED
+   * - 95:64
+     - ``commit_point``
+     - See ordering
+   * - 127:96
+     - ``data``
+     - MEM_READ: bits 15:0 stored check bits, 27:16 syndrome, 28 corrected, 29 uncorrectable.
+       Otherwise 0
+   * - 15:12, 63:40
+     - reserved
+     -
+
+MEM_READ adds beats 1 to 4 with the stored data bits 511:0 (beat 1 holds bits 127:0), zero above
+the memory's width. A completion whose header was unreadable (BAD_COMMAND) echoes the first beat's
+opcode and tag fields.
+
+Ordering and visibility
+-----------------------
+
+Commands execute one at a time in arrival order, and their completions leave in the same order. A
+command starts only when a place for its completion is reserved, so a stalled completion port holds
+``s_cmd_axis_tready`` low and no completion is ever lost.
+
+Keys are numbered from 0 after reset in acceptance order, modulo 2^32. Each command that changes a
+table has a commit point, reported in its completion: keys numbered at or above the commit point see
+the command's effect and every earlier command's, and keys below it see neither the command nor any
+later one. A key never sees part of a command. For a command that changes nothing the commit point
+is the number of keys accepted before its last table access, or 0 if it made none.
+
+A completion is sent only after every key numbered below the commit point has passed every table read.
+Memory that a ROUTE_DEL or ROUTE_ADD detached is reused only after that. When the completion of a
+command arrives, every result of a key numbered below its commit point has already been decided,
+though it may still wait in the result queue.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+- A key and a command that touch the same table word: the key sees the word wholly before or wholly
+  after the command, as its number and the commit point say.
+- Two commands that touch the same word (for example two ROUTE_MOD of routes sharing a result word):
+  they take effect in command order, and the later one reads the earlier one's data.
+- A MEM_WRITE to a word that a route command also writes: command order decides. MEM_WRITE changes no
+  allocator state, so it can corrupt a table that the route engine manages. It is meant for repair
+  and tests.
+- A CSR write of a profile while keys flow: a key uses either the old or the new profile, and keys
+  accepted after the write's response see the new one.
+- Several memory errors in one cycle: all are counted, and each error log takes one entry per cycle
+  (see the error log).
+
+Memories and SECDED
+-------------------
+
+Every table word carries SECDED check bits over the whole word. For a word of W data bits, r is the
+smallest number with 2^r >= W + r + 1, and the word has r + 1 check bits. Number the codeword
+positions 1 to W + r. The positions that are powers of two hold the Hamming check bits c0 to c(r-1)
+(c_i at position 2^i), and the data bits d0 to d(W-1) fill the other positions in increasing order.
+c_i is the XOR of the data bits whose position has bit i set. c_r is the XOR of all data bits and of
+c0 to c(r-1). The stored check field holds c_i in bit i. The syndrome is the recomputed check field
+XOR the stored one. A nonzero syndrome with odd overall parity is a single-bit error and is corrected
+(if bits r-1:0 of the syndrome are zero, the error is in c_r). A nonzero syndrome with even overall
+parity is uncorrectable. Zero data has zero check bits, so an all-zero codeword is a valid empty word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Memory
+     - Words (full size)
+     - Data bits
+     - Word format
+   * - 0
+     - Trie roots
+     - 512
+     - 243
+     - ``trie_root_t``, address {family, VRF}
+   * - 1 to 10
+     - Trie levels 2 to 11
+     - 16K, 32K, 64K, 16K, 32K, 32K, 32K, 8K, 8K, 4K
+     - 224
+     - ``trie_node_t``
+   * - 11
+     - Route results
+     - 128K
+     - 72
+     - four route results, entry 0 in bits 17:0
+   * - 12
+     - Next hops
+     - 64K
+     - 32
+     - next-hop entry
+   * - 13
+     - ECMP groups
+     - 4K
+     - 32
+     - group entry
+   * - 14
+     - ECMP member slots
+     - 64K
+     - 16
+     - next-hop index
+
+Ids 15 to 43 are reserved for the host table, the long-prefix table, the ACL and the counters, which
+are not built yet. The trie word formats are given in the architecture note. A test may read them
+with MEM_READ but should compare lookups against a model of the route set, not against the words.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x55415255
+     -
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     -
+   * - 0x008
+     - CONTROL
+     - RW
+     - 0
+     - [0] ERRLOG_CLEAR: writing 1 empties both error logs and clears their overflow flags (reads 0)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [0] INIT_DONE, [1] CMD_BUSY (a command executes), [2] CPL_STALLED (a completion waits on the port)
+   * - 0x010
+     - INIT_PROGRESS
+     - RO
+     - 0
+     - Table words cleared so far
+   * - 0x014
+     - CONFIG
+     - RO
+     -
+     - [7:0] LATENCY, [15:8] result FIFO depth, [16] small test build
+   * - 0x018
+     - MOVE_LIMIT
+     - RW
+     - 8
+     - [3:0] cuckoo move limit (for the host table, not built yet)
+   * - 0x020
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] ECC corrected, [1] ECC uncorrectable, [2] error log overflow, [3] BAD_COMMAND completed
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS
+   * - 0x030, 0x034
+     - KEYS_LO, KEYS_HI
+     - RO
+     - 0
+     - Keys accepted, 64 bits. Reading KEYS_LO latches KEYS_HI
+   * - 0x038, 0x03C
+     - RESULTS_LO, RESULTS_HI
+     - RO
+     - 0
+     - Results sent, 64 bits. Reading RESULTS_LO latches RESULTS_HI
+   * - 0x040
+     - BUBBLES
+     - RO
+     - 0
+     - Maintenance bubbles that took a key slot
+   * - 0x044
+     - COMMANDS
+     - RO
+     - 0
+     - Commands received
+   * - 0x048
+     - COMPLETIONS
+     - RO
+     - 0
+     - Completions sent
+   * - 0x050
+     - ECC_CORRECTED
+     - RO
+     - 0
+     - Corrected errors seen, saturating
+   * - 0x054
+     - ECC_UNCORRECTABLE
+     - RO
+     - 0
+     - Uncorrectable errors seen, saturating
+   * - 0x060
+     - ERRLOG_STATUS
+     - RO
+     - 0
+     - [7:0] uncorrectable log entries, [15:8] corrected log entries, [16] uncorrectable overflow,
+       [17] corrected overflow
+   * - 0x064
+     - ERRLOG_ENTRY0
+     - RO
+     - 0
+     - Head entry bits 31:0
+   * - 0x068
+     - ERRLOG_ENTRY1
+     - RO
+     - 0
+     - Head entry bits 63:32
+   * - 0x06C
+     - ERRLOG_POP
+     - WO
+     -
+     - Any write removes the head entry
+   * - 0x080 + 4i
+     - ALLOC_FREE[i]
+     - RO
+     -
+     - Free words of allocator i (0 to 9 trie levels 2 to 11, 10 route results), delete reserve
+       excluded
+   * - 0x100 + 4c
+     - PROFILE[c]
+     - RW
+     - 0x00000200
+     - Profile of ingress class c, see below
+
+Counters wrap unless marked saturating. An access to an unmapped offset returns SLVERR. A write to a
+read-only register is ignored and returns OKAY. Byte strobes are honoured.
+
+.. list-table:: PROFILE fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 7:0
+     - ``vrf``
+     - VRF used when ``vrf_override`` is set
+   * - 8
+     - ``vrf_override``
+     - Use the profile's VRF instead of the key's
+   * - 9
+     - ``route_enable``
+     - Route lookup on (reset value 1)
+   * - 10, 16:11
+     - ``acl4_enable``, ``acl4_table``
+     - ACL for IPv4 keys (the ACL is not built yet)
+   * - 17, 23:18
+     - ``acl6_enable``, ``acl6_table``
+     - ACL for IPv6 keys (the ACL is not built yet)
+   * - 31:24
+     - ``port_class``
+     - Port class for ACL rules
+
+Error log
+~~~~~~~~~
+
+Every corrected or uncorrectable error on a table read, by a key or by a command, is counted and
+logged. There are two logs of 16 entries, one for uncorrectable and one for corrected errors, so a
+stream of corrected errors never hides an uncorrectable one. An error with the same memory, address
+and type as the newest entry of its log only increments that entry's repeat count. An error that
+finds its log full is counted and sets the log's overflow flag. The head entry shown in ERRLOG_ENTRY0
+and ERRLOG_ENTRY1 is the uncorrectable log's head if it holds any entry, else the corrected log's.
+
+.. list-table:: Error log entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 5:0
+     - Memory id
+   * - 29:6
+     - Word address
+   * - 45:30
+     - Syndrome
+   * - 46
+     - Uncorrectable
+   * - 48:47
+     - Source: 0 key lookup, 1 command access, 2 scrubber
+   * - 63:49
+     - Repeat count, saturating
+
+IRQ_STATUS bit 0 and 1 are set by every logged or counted error of that type, and bit 2 by an
+overflow.

@@ -1,0 +1,657 @@
+// Shared sizes, formats and constants of the Uaru-LPM lookup engine.
+package uaru_pkg;
+
+  // ---------------------------------------------------------------------------
+  // TABLE SIZES
+  // ---------------------------------------------------------------------------
+  // The shipped build uses the full sizes. UARU_SIZE_SMALL shrinks every table
+  // for tests that must reach exhaustion quickly, and changes no format.
+`ifdef UARU_SIZE_SMALL
+  localparam int unsigned TrieL2Depth = 256;
+  localparam int unsigned TrieL3Depth = 256;
+  localparam int unsigned TrieL4Depth = 512;
+  localparam int unsigned TrieL5Depth = 256;
+  localparam int unsigned TrieL6Depth = 256;
+  localparam int unsigned TrieL7Depth = 128;
+  localparam int unsigned TrieL8Depth = 128;
+  localparam int unsigned TrieL9Depth = 128;
+  localparam int unsigned TrieL10Depth = 128;
+  localparam int unsigned TrieL11Depth = 128;
+  localparam int unsigned ResultDepth = 512;
+  localparam int unsigned NextHopDepth = 1024;
+  localparam int unsigned EcmpGroupDepth = 128;
+  localparam int unsigned EcmpMemberDepth = 2048;
+`else
+  localparam int unsigned TrieL2Depth = 16384;
+  localparam int unsigned TrieL3Depth = 32768;
+  localparam int unsigned TrieL4Depth = 65536;
+  localparam int unsigned TrieL5Depth = 16384;
+  localparam int unsigned TrieL6Depth = 32768;
+  localparam int unsigned TrieL7Depth = 32768;
+  localparam int unsigned TrieL8Depth = 32768;
+  localparam int unsigned TrieL9Depth = 8192;
+  localparam int unsigned TrieL10Depth = 8192;
+  localparam int unsigned TrieL11Depth = 4096;
+  localparam int unsigned ResultDepth = 131072;
+  localparam int unsigned NextHopDepth = 65536;
+  localparam int unsigned EcmpGroupDepth = 4096;
+  localparam int unsigned EcmpMemberDepth = 65536;
+`endif
+
+  localparam int unsigned NumVrf = 256;
+  localparam int unsigned NumFamily = 2;
+  localparam int unsigned TrieRootDepth = NumVrf * NumFamily;
+  localparam int unsigned NumProfile = 64;
+
+  // ---------------------------------------------------------------------------
+  // BASIC WIDTHS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TagW = 16;
+  localparam int unsigned ClassW = 6;
+  localparam int unsigned VrfW = 8;
+  localparam int unsigned PktLenW = 16;
+  localparam int unsigned AddrW = 128;
+  localparam int unsigned Ipv4W = 32;
+  localparam int unsigned PortW = 16;
+  localparam int unsigned ProtoW = 8;
+  localparam int unsigned DscpW = 6;
+  localparam int unsigned TcpFlagsW = 8;
+  localparam int unsigned PrefixLenW = 8;
+  localparam int unsigned HashW = 32;
+  localparam int unsigned KeyNumW = 32;
+  localparam int unsigned BubbleSeqW = 16;
+  localparam int unsigned NextHopIdxW = 16;
+  localparam int unsigned EcmpGroupIdxW = 12;
+  localparam int unsigned EcmpSlotCountW = 13;
+  localparam int unsigned EgressPortW = 8;
+  localparam int unsigned RewriteIdxW = 16;
+  localparam int unsigned QosW = 4;
+  localparam int unsigned RuleIdW = 14;
+
+  localparam int unsigned KeyAxisW = 512;
+  localparam int unsigned ResultAxisW = 128;
+  localparam int unsigned CmdAxisW = 128;
+  localparam int unsigned CplAxisW = 128;
+  localparam int unsigned CsrAddrW = 12;
+  localparam int unsigned CsrDataW = 32;
+
+  // ---------------------------------------------------------------------------
+  // TRIE FORMAT
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Stride = 6;
+  localparam int unsigned NumTrieLevel = 11;
+  localparam int unsigned Ipv4TrieLevels = 6;
+  localparam int unsigned IntBitmapW = 126;  // 2 + 4 + ... + 64
+  localparam int unsigned ExtBitmapW = 64;
+  localparam int unsigned ChildBaseW = 16;
+  localparam int unsigned ResultBaseW = 17;
+  localparam int unsigned ResultsPerWord = 4;
+  localparam int unsigned RouteResW = 18;
+  localparam int unsigned TrieNodeW = 224;
+  localparam int unsigned TrieRootW = TrieNodeW + 1 + RouteResW;
+  localparam int unsigned ResultWordW = ResultsPerWord * RouteResW;
+  localparam int unsigned MaxBlockWords = 64;
+  localparam int unsigned BlockOrderW = 3;  // orders 0 to 6, sizes 1 to 64 words
+
+  // ---------------------------------------------------------------------------
+  // OTHER TABLE WORDS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NextHopW = 32;
+  localparam int unsigned EcmpGroupW = 32;
+  localparam int unsigned EcmpMemberW = 16;
+
+  // ---------------------------------------------------------------------------
+  // SECDED
+  // ---------------------------------------------------------------------------
+  // Extended Hamming code: r check bits with 2**r >= data + r + 1, plus one
+  // overall parity bit.
+  function automatic int unsigned ecc_hamming_bits(input int unsigned data_w);
+    int unsigned r;
+    r = 1;
+    while ((2 ** r) < (data_w + r + 1)) r++;
+    return r;
+  endfunction
+
+  function automatic int unsigned ecc_check_bits(input int unsigned data_w);
+    return ecc_hamming_bits(data_w) + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MAINTENANCE BUS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MaintDataW = 512;
+  localparam int unsigned MaintCheckW = 16;
+  localparam int unsigned MaintAddrW = 24;
+  localparam int unsigned MemIdW = 6;
+  localparam int unsigned NumRequester = 5;
+  localparam int unsigned NumEccPort = 15;  // route lookup 12, next hop 3
+  localparam int unsigned RequesterW = 3;
+
+  typedef enum logic [RequesterW-1:0] {
+    REQ_HOST  = 3'd0,
+    REQ_ROUTE = 3'd1,
+    REQ_ACL   = 3'd2,
+    REQ_STATS = 3'd3,
+    REQ_SCRUB = 3'd4
+  } requester_e;
+
+  // ---------------------------------------------------------------------------
+  // MEMORY IDS
+  // ---------------------------------------------------------------------------
+  typedef enum logic [MemIdW-1:0] {
+    MEM_TRIE_L1      = 6'd0,
+    MEM_TRIE_L2      = 6'd1,
+    MEM_TRIE_L3      = 6'd2,
+    MEM_TRIE_L4      = 6'd3,
+    MEM_TRIE_L5      = 6'd4,
+    MEM_TRIE_L6      = 6'd5,
+    MEM_TRIE_L7      = 6'd6,
+    MEM_TRIE_L8      = 6'd7,
+    MEM_TRIE_L9      = 6'd8,
+    MEM_TRIE_L10     = 6'd9,
+    MEM_TRIE_L11     = 6'd10,
+    MEM_ROUTE_RESULT = 6'd11,
+    MEM_NEXT_HOP     = 6'd12,
+    MEM_ECMP_GROUP   = 6'd13,
+    MEM_ECMP_MEMBER  = 6'd14,
+    MEM_HOST_SLOT0   = 6'd15,
+    MEM_HOST_SLOT7   = 6'd22,
+    MEM_LP_GOLDEN    = 6'd23,
+    MEM_LP_ARRAY     = 6'd24,
+    MEM_ACL_ROOT     = 6'd25,
+    MEM_ACL_L2       = 6'd26,
+    MEM_ACL_L9       = 6'd33,
+    MEM_ACL_LANE0    = 6'd34,
+    MEM_ACL_LANE7    = 6'd41,
+    MEM_RULE_COUNTER = 6'd42,
+    MEM_NH_COUNTER   = 6'd43,
+    MEM_BARRIER      = 6'd63
+  } mem_id_e;
+
+  // ---------------------------------------------------------------------------
+  // PIPELINE STAGES
+  // ---------------------------------------------------------------------------
+  // Stage n is the cycle n clocks after a key's acceptance. A memory's access
+  // stage is the cycle in which its address is presented, and its corrected
+  // data is registered at the start of stage + 2.
+  localparam int unsigned StageIntakeOut = 4;
+  localparam int unsigned StageTrieL1 = 4;
+  localparam int unsigned TrieLevelCycles = 3;
+  localparam int unsigned StageTrieOut = StageTrieL1 + NumTrieLevel * TrieLevelCycles;  // 37
+  localparam int unsigned StageRouteResult = StageTrieOut;  // 37
+  localparam int unsigned StageRouteOut = StageRouteResult + 3;  // 40
+  localparam int unsigned StageMergeOut = StageRouteOut + 1;  // 41
+  localparam int unsigned StageEcmpGroup = StageMergeOut;  // 41
+  localparam int unsigned StageEcmpMember = StageEcmpGroup + 4;  // 45
+  localparam int unsigned StageNextHop = StageEcmpMember + 2;  // 47
+  localparam int unsigned StageResult = StageNextHop + 3;  // 50
+  localparam int unsigned StageRetire = StageResult;  // every table read is done
+  localparam int unsigned MemReadCycles = 2;
+  localparam int unsigned Latency = StageResult + 2;  // 52 clocks from acceptance to tvalid
+  localparam int unsigned ResultFifoDepth = 64;
+  localparam int unsigned GraceCycles = 64;
+
+  function automatic int unsigned trie_level_stage(input int unsigned level);
+    return StageTrieL1 + (level - 1) * TrieLevelCycles;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PIPELINE SLOT
+  // ---------------------------------------------------------------------------
+  // Every valid slot that carries no key is a maintenance bubble. For a bubble,
+  // key_num is the number of keys accepted before it.
+  typedef struct packed {
+    logic                  valid;
+    logic                  key;
+    logic [BubbleSeqW-1:0] seq;
+    logic [KeyNumW-1:0]    key_num;
+  } slot_t;
+
+  // Modular order of bubble sequence numbers
+  function automatic logic seq_ge(input logic [BubbleSeqW-1:0] a, input logic [BubbleSeqW-1:0] b);
+    logic [BubbleSeqW-1:0] diff;
+    diff = a - b;
+    return ~diff[BubbleSeqW-1];
+  endfunction
+
+  function automatic logic slot_is_bubble(input slot_t slot);
+    return slot.valid & ~slot.key;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MAINTENANCE ACCESS
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    requester_e            requester;
+    mem_id_e               mem;
+    logic [MaintAddrW-1:0] addr;
+    logic                  write;
+    logic                  raw;     // write check bits as given, read returns the raw word
+    logic                  commit;  // the command's visible write
+    logic [MaintCheckW-1:0] wcheck;
+    logic [MaintDataW-1:0] wdata;
+  } maint_req_t;
+
+  // Head of the ordered access queue, seen by every memory
+  typedef struct packed {
+    logic                  valid;
+    logic [BubbleSeqW-1:0] min_seq;
+    maint_req_t            req;
+  } maint_head_t;
+
+  // Performed access, one-hot across memories, collected by OR
+  typedef struct packed {
+    logic                  valid;
+    logic [BubbleSeqW-1:0] seq;
+    logic [KeyNumW-1:0]    key_num;
+  } maint_done_t;
+
+  // Read response, two cycles after the access, collected by OR
+  typedef struct packed {
+    logic                   valid;
+    requester_e             requester;
+    mem_id_e                mem;
+    logic [MaintAddrW-1:0]  addr;
+    logic                   err_corr;
+    logic                   err_uncorr;
+    logic [MaintCheckW-1:0] syndrome;
+    logic [MaintCheckW-1:0] rcheck;  // stored check bits
+    logic [MaintDataW-1:0]  rdata;   // corrected data, or stored data when raw
+  } maint_rsp_t;
+
+  // Performed access as reported to the requesters and the sequencer
+  typedef struct packed {
+    logic                  valid;
+    requester_e            requester;
+    logic                  write;
+    logic                  commit;
+    logic [BubbleSeqW-1:0] seq;
+    logic [KeyNumW-1:0]    key_num;
+  } maint_perf_t;
+
+  typedef enum logic [1:0] {
+    ECC_SRC_LOOKUP = 2'd0,
+    ECC_SRC_MAINT  = 2'd1,
+    ECC_SRC_SCRUB  = 2'd2
+  } ecc_source_e;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   uncorr;  // 0 corrected, 1 uncorrectable
+    ecc_source_e            source;
+    mem_id_e                mem;
+    logic [MaintAddrW-1:0]  addr;
+    logic [MaintCheckW-1:0] syndrome;
+  } ecc_event_t;
+
+  typedef struct packed {
+    logic                  active;
+    logic [MaintAddrW-1:0] addr;
+  } init_bus_t;
+
+  // ---------------------------------------------------------------------------
+  // KEY AND RESULT
+  // ---------------------------------------------------------------------------
+  typedef enum logic {
+    FAMILY_IPV4 = 1'b0,
+    FAMILY_IPV6 = 1'b1
+  } family_e;
+
+  // Key beat, LSB first: tag at bit 0. IPv4 addresses sit in bits 31:0 of
+  // their 128-bit fields.
+  typedef struct packed {
+    logic [KeyAxisW-358-1:0] reserved;  // 511:358
+    logic [TcpFlagsW-1:0]    tcp_flags;  // 357:350
+    logic [DscpW-1:0]        dscp;       // 349:344
+    logic [PortW-1:0]        dst_port;   // 343:328
+    logic [PortW-1:0]        src_port;   // 327:312
+    logic [ProtoW-1:0]       proto;      // 311:304
+    logic [AddrW-1:0]        dst_addr;   // 303:176
+    logic [AddrW-1:0]        src_addr;   // 175:48
+    logic [PktLenW-1:0]      pkt_len;    // 47:32
+    logic [VrfW-1:0]         vrf;        // 31:24
+    logic                    reserved_23;  // 23
+    family_e                 family;     // 22
+    logic [ClassW-1:0]       ingress_class;  // 21:16
+    logic [TagW-1:0]         tag;        // 15:0
+  } key_t;
+
+  typedef enum logic [3:0] {
+    RES_FORWARD      = 4'd0,
+    RES_NO_ROUTE     = 4'd1,
+    RES_DENY         = 4'd2,
+    RES_LOOKUP_ERROR = 4'd3,
+    RES_BYPASS       = 4'd4
+  } result_status_e;
+
+  typedef enum logic [2:0] {
+    SRC_NONE        = 3'd0,
+    SRC_DEFAULT     = 3'd1,
+    SRC_TRIE        = 3'd2,
+    SRC_LONG_PREFIX = 3'd3,
+    SRC_HOST        = 3'd4,
+    SRC_REDIRECT    = 3'd5
+  } route_source_e;
+
+  typedef struct packed {
+    logic [PrefixLenW-1:0]  match_len;    // 127:120
+    logic [HashW-1:0]       flow_hash;    // 119:88
+    logic [1:0]             reserved_86;  // 87:86
+    logic [RuleIdW-1:0]     rule_id;      // 85:72
+    logic [QosW-1:0]        qos;          // 71:68
+    logic                   acl_count;    // 67
+    logic                   acl_hit;      // 66
+    logic                   punt;         // 65
+    logic                   drop;         // 64
+    logic [RewriteIdxW-1:0] rewrite_idx;  // 63:48
+    logic [EgressPortW-1:0] egress_port;  // 47:40
+    logic [NextHopIdxW-1:0] next_hop;     // 39:24
+    logic                   reserved_23;  // 23
+    route_source_e          source;       // 22:20
+    result_status_e         status;       // 19:16
+    logic [TagW-1:0]        tag;          // 15:0
+  } result_t;
+
+  // ---------------------------------------------------------------------------
+  // ROUTE TABLE WORDS
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    RES_KIND_NEXT_HOP = 2'd0,
+    RES_KIND_ECMP     = 2'd1
+  } route_kind_e;
+
+  typedef struct packed {
+    route_kind_e            kind;
+    logic [NextHopIdxW-1:0] index;
+  } route_res_t;
+
+  // Internal bitmap bit for relative length r (1 to 6) and the top r bits v
+  // of the level's 6-bit chunk: (2**r - 2) + v.
+  typedef struct packed {
+    logic [ResultBaseW-1:0] result_base;  // 223:207, result memory word
+    logic [ChildBaseW-1:0]  child_base;   // 206:191, next level bank word
+    logic [ExtBitmapW-1:0]  ext_bitmap;   // 190:127
+    logic [IntBitmapW-1:0]  int_bitmap;   // 126:1
+    logic                   reserved;     // 0
+  } trie_node_t;
+
+  typedef struct packed {
+    logic       default_valid;   // 242
+    route_res_t default_result;  // 241:224
+    trie_node_t node;            // 223:0
+  } trie_root_t;
+
+  typedef struct packed {
+    logic [5:0]             reserved;     // 31:26
+    logic                   punt;         // 25
+    logic                   drop;         // 24
+    logic [RewriteIdxW-1:0] rewrite_idx;  // 23:8
+    logic [EgressPortW-1:0] egress_port;  // 7:0
+  } next_hop_t;
+
+  // A group with slot_count 0 has no members.
+  typedef struct packed {
+    logic [2:0]                reserved;    // 31:29
+    logic [EcmpSlotCountW-1:0] slot_count;  // 28:16, 0 to 4096
+    logic [NextHopIdxW-1:0]    slot_base;   // 15:0
+  } ecmp_group_t;
+
+  // ---------------------------------------------------------------------------
+  // LOOKUP PIPELINE RECORDS
+  // ---------------------------------------------------------------------------
+  // Intake output at StageIntakeOut
+  typedef struct packed {
+    slot_t                slot;
+    logic [TagW-1:0]      tag;
+    family_e              family;
+    logic [VrfW-1:0]      vrf;
+    logic [AddrW-1:0]     dst_addr;
+    logic [HashW-1:0]     flow_hash;
+    logic [PktLenW-1:0]   pkt_len;
+    logic                 route_enable;
+  } lookup_key_t;
+
+  // Route lookup output at StageRouteOut
+  typedef struct packed {
+    slot_t                 slot;
+    logic [TagW-1:0]       tag;
+    family_e               family;
+    logic [HashW-1:0]      flow_hash;
+    logic [PktLenW-1:0]    pkt_len;
+    logic                  route_enable;
+    logic                  lookup_error;  // uncorrectable read in this key's path
+    logic                  hit;
+    route_source_e         source;
+    route_res_t            result;
+    logic [PrefixLenW-1:0] match_len;
+  } route_out_t;
+
+  // Root table word address
+  function automatic logic [8:0] trie_root_addr(input family_e family, input logic [VrfW-1:0] vrf);
+    return {family, vrf};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PROFILE
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [7:0]   port_class;    // 31:24
+    logic [5:0]   acl6_table;    // 23:18
+    logic         acl6_enable;   // 17
+    logic [5:0]   acl4_table;    // 16:11
+    logic         acl4_enable;   // 10
+    logic         route_enable;  // 9
+    logic         vrf_override;  // 8
+    logic [VrfW-1:0] vrf;        // 7:0
+  } profile_t;
+
+  // ---------------------------------------------------------------------------
+  // COMMANDS AND COMPLETIONS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MaxCmdBeats = 5;
+  localparam int unsigned CmdPayloadW = (CmdAxisW - 32) + (MaxCmdBeats - 1) * CmdAxisW;  // 608
+  localparam int unsigned BeatCountW = 4;
+
+  typedef enum logic [7:0] {
+    OP_ROUTE_ADD      = 8'h01,
+    OP_ROUTE_DEL      = 8'h02,
+    OP_ROUTE_MOD      = 8'h03,
+    OP_NH_WRITE       = 8'h10,
+    OP_ECMP_GROUP     = 8'h11,
+    OP_ECMP_MEMBER    = 8'h12,
+    OP_ACL_NODE       = 8'h20,
+    OP_ACL_RULE       = 8'h21,
+    OP_ACL_ROOT       = 8'h22,
+    OP_ACL_SWITCH     = 8'h23,
+    OP_COUNTER_READ   = 8'h30,
+    OP_MEM_READ       = 8'h40,
+    OP_MEM_WRITE      = 8'h41,
+    OP_MEM_INJECT     = 8'h42,
+    OP_SYNC           = 8'h50
+  } opcode_e;
+
+  typedef enum logic [7:0] {
+    ST_OK            = 8'd0,
+    ST_EXISTS        = 8'd1,
+    ST_NOT_FOUND     = 8'd2,
+    ST_OUT_OF_MEMORY = 8'd3,
+    ST_TABLE_FULL    = 8'd4,
+    ST_BAD_COMMAND   = 8'd5,
+    ST_ECC_ERROR     = 8'd6,
+    ST_UNSUPPORTED   = 8'd7
+  } cmd_status_e;
+
+  // First beat of a command
+  typedef struct packed {
+    logic [CmdAxisW-33:0]  payload;   // 127:32
+    logic [TagW-1:0]       tag;       // 31:16
+    logic [3:0]            reserved;  // 15:12
+    logic [BeatCountW-1:0] beats;     // 11:8, beats in the command
+    opcode_e               opcode;    // 7:0
+  } cmd_header_t;
+
+  // Whole command as handed to an executor. The payload is the header's
+  // payload field followed by the later beats.
+  typedef struct packed {
+    opcode_e               opcode;
+    logic [TagW-1:0]       tag;
+    logic [BeatCountW-1:0] beats;
+    logic [CmdPayloadW-1:0] payload;
+  } cmd_t;
+
+  typedef struct packed {
+    logic [CmdPayloadW-1:224] unused;
+    logic [AddrW-1:0]       prefix;     // 223:96
+    logic [95:42]           reserved_42;
+    route_res_t             result;     // 41:24
+    logic [VrfW-1:0]        vrf;        // 23:16
+    logic [6:0]             reserved_9;
+    family_e                family;     // 8
+    logic [PrefixLenW-1:0]  length;     // 7:0
+  } cmd_route_t;
+
+  typedef struct packed {
+    logic [CmdPayloadW-1:48] unused;
+    logic [31:0]             word;   // 47:16
+    logic [15:0]             index;  // 15:0
+  } cmd_table_write_t;
+
+  typedef struct packed {
+    logic [CmdPayloadW-1:96] data;        // 607:96
+    logic [95:49]            reserved_49;
+    logic                    encode;      // 48, compute the check bits
+    logic [MaintCheckW-1:0]  check;       // 47:32
+    logic [MaintAddrW-1:0]   addr;        // 31:8
+    logic [1:0]              reserved_6;
+    mem_id_e                 mem;         // 5:0
+  } cmd_mem_t;
+
+  localparam int unsigned CplDataW = 32;
+
+  typedef struct packed {
+    logic [CplDataW-1:0]   data;          // 127:96
+    logic [KeyNumW-1:0]    commit_point;  // 95:64
+    logic [23:0]           reserved_40;   // 63:40
+    cmd_status_e           status;        // 39:32
+    logic [TagW-1:0]       tag;           // 31:16
+    logic [3:0]            reserved_12;   // 15:12
+    logic [BeatCountW-1:0] beats;         // 11:8
+    opcode_e               opcode;        // 7:0
+  } cpl_header_t;
+
+  function automatic logic [BeatCountW-1:0] cmd_beats(input opcode_e opcode);
+    case (opcode)
+      OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD: return 4'd2;
+      OP_NH_WRITE, OP_ECMP_GROUP, OP_ECMP_MEMBER: return 4'd1;
+      OP_ACL_NODE, OP_ACL_ROOT: return 4'd2;
+      OP_ACL_RULE: return 4'd5;
+      OP_ACL_SWITCH, OP_COUNTER_READ, OP_MEM_READ, OP_MEM_INJECT, OP_SYNC: return 4'd1;
+      OP_MEM_WRITE: return 4'd5;
+      default: return 4'd0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MEMORY MAP
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned mem_depth(input mem_id_e mem);
+    case (mem)
+      MEM_TRIE_L1: return TrieRootDepth;
+      MEM_TRIE_L2: return TrieL2Depth;
+      MEM_TRIE_L3: return TrieL3Depth;
+      MEM_TRIE_L4: return TrieL4Depth;
+      MEM_TRIE_L5: return TrieL5Depth;
+      MEM_TRIE_L6: return TrieL6Depth;
+      MEM_TRIE_L7: return TrieL7Depth;
+      MEM_TRIE_L8: return TrieL8Depth;
+      MEM_TRIE_L9: return TrieL9Depth;
+      MEM_TRIE_L10: return TrieL10Depth;
+      MEM_TRIE_L11: return TrieL11Depth;
+      MEM_ROUTE_RESULT: return ResultDepth;
+      MEM_NEXT_HOP: return NextHopDepth;
+      MEM_ECMP_GROUP: return EcmpGroupDepth;
+      MEM_ECMP_MEMBER: return EcmpMemberDepth;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned mem_data_w(input mem_id_e mem);
+    case (mem)
+      MEM_TRIE_L1: return TrieRootW;
+      MEM_TRIE_L2, MEM_TRIE_L3, MEM_TRIE_L4, MEM_TRIE_L5, MEM_TRIE_L6, MEM_TRIE_L7,
+      MEM_TRIE_L8, MEM_TRIE_L9, MEM_TRIE_L10, MEM_TRIE_L11: return TrieNodeW;
+      MEM_ROUTE_RESULT: return ResultWordW;
+      MEM_NEXT_HOP: return NextHopW;
+      MEM_ECMP_GROUP: return EcmpGroupW;
+      MEM_ECMP_MEMBER: return EcmpMemberW;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned mem_stage(input mem_id_e mem);
+    case (mem)
+      MEM_TRIE_L1: return trie_level_stage(1);
+      MEM_TRIE_L2: return trie_level_stage(2);
+      MEM_TRIE_L3: return trie_level_stage(3);
+      MEM_TRIE_L4: return trie_level_stage(4);
+      MEM_TRIE_L5: return trie_level_stage(5);
+      MEM_TRIE_L6: return trie_level_stage(6);
+      MEM_TRIE_L7: return trie_level_stage(7);
+      MEM_TRIE_L8: return trie_level_stage(8);
+      MEM_TRIE_L9: return trie_level_stage(9);
+      MEM_TRIE_L10: return trie_level_stage(10);
+      MEM_TRIE_L11: return trie_level_stage(11);
+      MEM_ROUTE_RESULT: return StageRouteResult;
+      MEM_ECMP_GROUP: return StageEcmpGroup;
+      MEM_ECMP_MEMBER: return StageEcmpMember;
+      MEM_NEXT_HOP: return StageNextHop;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic mem_is_built(input mem_id_e mem);
+    return mem_depth(mem) != 0;
+  endfunction
+
+  function automatic mem_id_e trie_mem(input int unsigned level);
+    return mem_id_e'(MEM_TRIE_L1 + level - 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CSR MAP
+  // ---------------------------------------------------------------------------
+  localparam logic [CsrAddrW-1:0] CsrId = 12'h000;
+  localparam logic [CsrAddrW-1:0] CsrVersion = 12'h004;
+  localparam logic [CsrAddrW-1:0] CsrControl = 12'h008;
+  localparam logic [CsrAddrW-1:0] CsrStatus = 12'h00C;
+  localparam logic [CsrAddrW-1:0] CsrInitProgress = 12'h010;
+  localparam logic [CsrAddrW-1:0] CsrConfig = 12'h014;
+  localparam logic [CsrAddrW-1:0] CsrMoveLimit = 12'h018;
+  localparam logic [CsrAddrW-1:0] CsrIrqStatus = 12'h020;
+  localparam logic [CsrAddrW-1:0] CsrIrqEnable = 12'h024;
+  localparam logic [CsrAddrW-1:0] CsrKeysLo = 12'h030;
+  localparam logic [CsrAddrW-1:0] CsrKeysHi = 12'h034;
+  localparam logic [CsrAddrW-1:0] CsrResultsLo = 12'h038;
+  localparam logic [CsrAddrW-1:0] CsrResultsHi = 12'h03C;
+  localparam logic [CsrAddrW-1:0] CsrBubbles = 12'h040;
+  localparam logic [CsrAddrW-1:0] CsrCommands = 12'h044;
+  localparam logic [CsrAddrW-1:0] CsrCompletions = 12'h048;
+  localparam logic [CsrAddrW-1:0] CsrEccCorrected = 12'h050;
+  localparam logic [CsrAddrW-1:0] CsrEccUncorrectable = 12'h054;
+  localparam logic [CsrAddrW-1:0] CsrErrLogStatus = 12'h060;
+  localparam logic [CsrAddrW-1:0] CsrErrLogEntry0 = 12'h064;
+  localparam logic [CsrAddrW-1:0] CsrErrLogEntry1 = 12'h068;
+  localparam logic [CsrAddrW-1:0] CsrErrLogPop = 12'h06C;
+  localparam logic [CsrAddrW-1:0] CsrAllocFreeBase = 12'h080;  // 11 words: banks 2 to 11, results
+  localparam logic [CsrAddrW-1:0] CsrProfileBase = 12'h100;  // 64 words
+
+  localparam logic [31:0] IdValue = 32'h5541_5255;  // "UARU"
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam int unsigned NumAllocator = 11;
+  localparam logic [3:0] MoveLimitDefault = 4'd8;
+
+  typedef struct packed {
+    logic [31:0] value;
+  } alloc_free_t;
+
+endpackage

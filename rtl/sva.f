@@ -1,0 +1,6 @@
+-f rtl/sva_common.f
+-f rtl/sva_fabric.f
+-f rtl/sva_front.f
+-f rtl/sva_trie.f
+-f rtl/sva_host.f
+-f rtl/sva_update.f

@@ -1,0 +1,339 @@
+// Top level of the Uaru-LPM route lookup engine.
+module uaru_top
+  import uaru_pkg::*;
+(
+  input  logic clk,
+  input  logic rst_n,
+
+  // KEYS
+  input  logic                s_key_axis_tvalid,
+  output logic                s_key_axis_tready,
+  input  logic [KeyAxisW-1:0] s_key_axis_tdata,
+  input  logic                s_key_axis_tlast,
+
+  // RESULTS
+  output logic                   m_result_axis_tvalid,
+  input  logic                   m_result_axis_tready,
+  output logic [ResultAxisW-1:0] m_result_axis_tdata,
+  output logic                   m_result_axis_tlast,
+
+  // COMMANDS
+  input  logic                s_cmd_axis_tvalid,
+  output logic                s_cmd_axis_tready,
+  input  logic [CmdAxisW-1:0] s_cmd_axis_tdata,
+  input  logic                s_cmd_axis_tlast,
+
+  // COMPLETIONS
+  output logic                m_cpl_axis_tvalid,
+  input  logic                m_cpl_axis_tready,
+  output logic [CplAxisW-1:0] m_cpl_axis_tdata,
+  output logic                m_cpl_axis_tlast,
+
+  // CSR
+  input  logic                s_csr_axil_awvalid,
+  output logic                s_csr_axil_awready,
+  input  logic [CsrAddrW-1:0] s_csr_axil_awaddr,
+  input  logic [2:0]          s_csr_axil_awprot,
+  input  logic                s_csr_axil_wvalid,
+  output logic                s_csr_axil_wready,
+  input  logic [CsrDataW-1:0] s_csr_axil_wdata,
+  input  logic [3:0]          s_csr_axil_wstrb,
+  output logic                s_csr_axil_bvalid,
+  input  logic                s_csr_axil_bready,
+  output logic [1:0]          s_csr_axil_bresp,
+  input  logic                s_csr_axil_arvalid,
+  output logic                s_csr_axil_arready,
+  input  logic [CsrAddrW-1:0] s_csr_axil_araddr,
+  input  logic [2:0]          s_csr_axil_arprot,
+  output logic                s_csr_axil_rvalid,
+  input  logic                s_csr_axil_rready,
+  output logic [CsrDataW-1:0] s_csr_axil_rdata,
+  output logic [1:0]          s_csr_axil_rresp,
+
+  output logic irq
+);
+
+  localparam int unsigned RouteEccPorts = 12;
+  localparam int unsigned NexthopEccPorts = 3;
+
+  // RESET
+  logic rst_sync_n;
+
+  uaru_reset_sync u_reset_sync (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_sync_n (rst_sync_n)
+  );
+
+  // MAINTENANCE BUS
+  logic        [NumRequester-1:0] req_fabric_valid;
+  maint_req_t                     req_fabric_req    [NumRequester];
+  logic        [NumRequester-1:0] fabric_req_ready;
+  maint_perf_t                    fabric_req_perf;
+  maint_rsp_t                     fabric_req_rsp;
+  logic        [  BubbleSeqW-1:0] fabric_req_retired_seq;
+  logic                           fabric_intake_queue_busy;
+  maint_head_t                    fabric_ram_head;
+  init_bus_t                      fabric_ram_init;
+  maint_done_t                    ram_fabric_done;
+  maint_rsp_t                     ram_fabric_rsp;
+  ecc_event_t                     ram_fabric_ecc    [NumEccPort];
+
+  logic        host_fabric_req_valid;
+  maint_req_t  host_fabric_req;
+  logic        route_fabric_req_valid;
+  maint_req_t  route_fabric_req;
+
+  maint_done_t route_fabric_done;
+  maint_rsp_t  route_fabric_rsp;
+  ecc_event_t  route_fabric_ecc     [RouteEccPorts];
+  maint_done_t nexthop_fabric_done;
+  maint_rsp_t  nexthop_fabric_rsp;
+  ecc_event_t  nexthop_fabric_ecc   [NexthopEccPorts];
+
+  // PIPELINE
+  slot_t       intake_fabric_slot_s1;
+  lookup_key_t intake_route_key_s4;
+  route_out_t  route_nexthop_out_s40;
+  logic        nexthop_output_valid_s50;
+  result_t     nexthop_output_result_s50;
+  slot_t       nexthop_fabric_slot_s50;
+  logic        output_intake_release;
+
+  // CONTROL AND STATUS
+  logic        fabric_init_done;
+  logic [31:0] fabric_csr_init_progress;
+  logic        update_fabric_ready;
+  logic        host_intake_pending;
+  logic        update_intake_pending;
+  logic        maint_intake_pending;
+  profile_t    csr_intake_profile             [NumProfile];
+  logic [ 3:0] csr_route_move_limit;
+  logic [31:0] route_csr_alloc_free           [NumAllocator];
+  logic        intake_csr_key_accepted;
+  logic        intake_csr_bubble_forced;
+  logic        output_csr_result_sent;
+  logic        csr_fabric_errlog_pop;
+  logic        csr_fabric_errlog_clear;
+  logic [63:0] fabric_csr_errlog_entry;
+  logic [31:0] fabric_csr_errlog_status;
+  logic [31:0] fabric_csr_ecc_corrected;
+  logic [31:0] fabric_csr_ecc_uncorrectable;
+  logic        fabric_csr_irq_corrected;
+  logic        fabric_csr_irq_uncorrectable;
+  logic        fabric_csr_irq_overflow;
+
+  logic        host_route_cmd_valid;
+  cmd_t        host_route_cmd;
+  logic        route_host_cmd_ready;
+  logic        route_host_done_valid;
+  cmd_status_e route_host_done_status;
+
+  // REQUESTER PORTS
+  // Only the host executors and the route engine post today. The other
+  // requester ports stay idle.
+  always_comb begin
+    req_fabric_valid = '0;
+    for (int unsigned index = 0; index < NumRequester; index++) begin
+      req_fabric_req[index] = '0;
+    end
+    req_fabric_valid[REQ_HOST]  = host_fabric_req_valid;
+    req_fabric_req[REQ_HOST]    = host_fabric_req;
+    req_fabric_valid[REQ_ROUTE] = route_fabric_req_valid;
+    req_fabric_req[REQ_ROUTE]   = route_fabric_req;
+  end
+
+  // MEMORY COLLECTION
+  // Every memory drives zero when it has nothing to report, so an OR merges them.
+  assign ram_fabric_done = route_fabric_done | nexthop_fabric_done;
+  assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp;
+
+  always_comb begin
+    for (int unsigned index = 0; index < RouteEccPorts; index++) begin
+      ram_fabric_ecc[index] = route_fabric_ecc[index];
+    end
+    for (int unsigned index = 0; index < NexthopEccPorts; index++) begin
+      ram_fabric_ecc[RouteEccPorts+index] = nexthop_fabric_ecc[index];
+    end
+  end
+
+  assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
+
+  // FABRIC
+  uaru_fabric u_fabric (
+    .clk                          (clk),
+    .rst_n                        (rst_sync_n),
+    .req_fabric_valid             (req_fabric_valid),
+    .req_fabric_req               (req_fabric_req),
+    .fabric_req_ready             (fabric_req_ready),
+    .fabric_req_perf              (fabric_req_perf),
+    .fabric_req_rsp               (fabric_req_rsp),
+    .fabric_req_retired_seq       (fabric_req_retired_seq),
+    .fabric_intake_queue_busy     (fabric_intake_queue_busy),
+    .fabric_ram_head              (fabric_ram_head),
+    .fabric_ram_init              (fabric_ram_init),
+    .ram_fabric_done              (ram_fabric_done),
+    .ram_fabric_rsp               (ram_fabric_rsp),
+    .ram_fabric_ecc               (ram_fabric_ecc),
+    .intake_fabric_slot_s1        (intake_fabric_slot_s1),
+    .output_fabric_slot_retire    (nexthop_fabric_slot_s50),
+    .update_fabric_ready          (update_fabric_ready),
+    .fabric_init_done             (fabric_init_done),
+    .fabric_csr_init_progress     (fabric_csr_init_progress),
+    .csr_fabric_errlog_pop        (csr_fabric_errlog_pop),
+    .csr_fabric_errlog_clear      (csr_fabric_errlog_clear),
+    .fabric_csr_errlog_entry      (fabric_csr_errlog_entry),
+    .fabric_csr_errlog_status     (fabric_csr_errlog_status),
+    .fabric_csr_ecc_corrected     (fabric_csr_ecc_corrected),
+    .fabric_csr_ecc_uncorrectable (fabric_csr_ecc_uncorrectable),
+    .fabric_csr_irq_corrected     (fabric_csr_irq_corrected),
+    .fabric_csr_irq_uncorrectable (fabric_csr_irq_uncorrectable),
+    .fabric_csr_irq_overflow      (fabric_csr_irq_overflow)
+  );
+
+  // KEY INTAKE
+  uaru_key_intake u_key_intake (
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .s_key_axis_tvalid        (s_key_axis_tvalid),
+    .s_key_axis_tready        (s_key_axis_tready),
+    .s_key_axis_tdata         (s_key_axis_tdata),
+    .s_key_axis_tlast         (s_key_axis_tlast),
+    .csr_intake_profile       (csr_intake_profile),
+    .fabric_intake_init_done  (fabric_init_done),
+    .maint_intake_pending     (maint_intake_pending),
+    .output_intake_release    (output_intake_release),
+    .intake_fabric_slot_s1    (intake_fabric_slot_s1),
+    .intake_route_key_s4      (intake_route_key_s4),
+    .intake_csr_key_accepted  (intake_csr_key_accepted),
+    .intake_csr_bubble_forced (intake_csr_bubble_forced)
+  );
+
+  // ROUTE LOOKUP
+  uaru_route_lookup u_route_lookup (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .intake_route_key_s4   (intake_route_key_s4),
+    .fabric_ram_head       (fabric_ram_head),
+    .fabric_ram_init       (fabric_ram_init),
+    .route_fabric_done     (route_fabric_done),
+    .route_fabric_rsp      (route_fabric_rsp),
+    .route_fabric_ecc      (route_fabric_ecc),
+    .route_nexthop_out_s40 (route_nexthop_out_s40)
+  );
+
+  // NEXT HOP AND ECMP
+  uaru_nexthop u_nexthop (
+    .clk                       (clk),
+    .rst_n                     (rst_sync_n),
+    .route_nexthop_out_s40     (route_nexthop_out_s40),
+    .fabric_ram_head           (fabric_ram_head),
+    .fabric_ram_init           (fabric_ram_init),
+    .nexthop_fabric_done       (nexthop_fabric_done),
+    .nexthop_fabric_rsp        (nexthop_fabric_rsp),
+    .nexthop_fabric_ecc        (nexthop_fabric_ecc),
+    .nexthop_output_valid_s50  (nexthop_output_valid_s50),
+    .nexthop_output_result_s50 (nexthop_output_result_s50),
+    .nexthop_fabric_slot_s50   (nexthop_fabric_slot_s50)
+  );
+
+  // RESULT OUTPUT
+  uaru_result_out u_result_out (
+    .clk                       (clk),
+    .rst_n                     (rst_sync_n),
+    .nexthop_output_valid_s50  (nexthop_output_valid_s50),
+    .nexthop_output_result_s50 (nexthop_output_result_s50),
+    .m_result_axis_tvalid      (m_result_axis_tvalid),
+    .m_result_axis_tready      (m_result_axis_tready),
+    .m_result_axis_tdata       (m_result_axis_tdata),
+    .m_result_axis_tlast       (m_result_axis_tlast),
+    .output_intake_release     (output_intake_release),
+    .output_csr_result_sent    (output_csr_result_sent)
+  );
+
+  // HOST INTERFACE
+  uaru_host_if u_host_if (
+    .clk                          (clk),
+    .rst_n                        (rst_sync_n),
+    .s_cmd_axis_tvalid            (s_cmd_axis_tvalid),
+    .s_cmd_axis_tready            (s_cmd_axis_tready),
+    .s_cmd_axis_tdata             (s_cmd_axis_tdata),
+    .s_cmd_axis_tlast             (s_cmd_axis_tlast),
+    .m_cpl_axis_tvalid            (m_cpl_axis_tvalid),
+    .m_cpl_axis_tready            (m_cpl_axis_tready),
+    .m_cpl_axis_tdata             (m_cpl_axis_tdata),
+    .m_cpl_axis_tlast             (m_cpl_axis_tlast),
+    .s_csr_axil_awvalid           (s_csr_axil_awvalid),
+    .s_csr_axil_awready           (s_csr_axil_awready),
+    .s_csr_axil_awaddr            (s_csr_axil_awaddr),
+    .s_csr_axil_awprot            (s_csr_axil_awprot),
+    .s_csr_axil_wvalid            (s_csr_axil_wvalid),
+    .s_csr_axil_wready            (s_csr_axil_wready),
+    .s_csr_axil_wdata             (s_csr_axil_wdata),
+    .s_csr_axil_wstrb             (s_csr_axil_wstrb),
+    .s_csr_axil_bvalid            (s_csr_axil_bvalid),
+    .s_csr_axil_bready            (s_csr_axil_bready),
+    .s_csr_axil_bresp             (s_csr_axil_bresp),
+    .s_csr_axil_arvalid           (s_csr_axil_arvalid),
+    .s_csr_axil_arready           (s_csr_axil_arready),
+    .s_csr_axil_araddr            (s_csr_axil_araddr),
+    .s_csr_axil_arprot            (s_csr_axil_arprot),
+    .s_csr_axil_rvalid            (s_csr_axil_rvalid),
+    .s_csr_axil_rready            (s_csr_axil_rready),
+    .s_csr_axil_rdata             (s_csr_axil_rdata),
+    .s_csr_axil_rresp             (s_csr_axil_rresp),
+    .irq                          (irq),
+    .host_fabric_req_valid        (host_fabric_req_valid),
+    .host_fabric_req              (host_fabric_req),
+    .fabric_host_req_ready        (fabric_req_ready[REQ_HOST]),
+    .fabric_req_perf              (fabric_req_perf),
+    .fabric_req_rsp               (fabric_req_rsp),
+    .fabric_req_retired_seq       (fabric_req_retired_seq),
+    .host_intake_pending          (host_intake_pending),
+    .host_route_cmd_valid         (host_route_cmd_valid),
+    .host_route_cmd               (host_route_cmd),
+    .route_host_cmd_ready         (route_host_cmd_ready),
+    .route_host_done_valid        (route_host_done_valid),
+    .route_host_done_status       (route_host_done_status),
+    .fabric_init_done             (fabric_init_done),
+    .fabric_csr_init_progress     (fabric_csr_init_progress),
+    .csr_intake_profile           (csr_intake_profile),
+    .csr_route_move_limit         (csr_route_move_limit),
+    .route_csr_alloc_free         (route_csr_alloc_free),
+    .intake_csr_key_accepted      (intake_csr_key_accepted),
+    .intake_csr_bubble_forced     (intake_csr_bubble_forced),
+    .output_csr_result_sent       (output_csr_result_sent),
+    .csr_fabric_errlog_pop        (csr_fabric_errlog_pop),
+    .csr_fabric_errlog_clear      (csr_fabric_errlog_clear),
+    .fabric_csr_errlog_entry      (fabric_csr_errlog_entry),
+    .fabric_csr_errlog_status     (fabric_csr_errlog_status),
+    .fabric_csr_ecc_corrected     (fabric_csr_ecc_corrected),
+    .fabric_csr_ecc_uncorrectable (fabric_csr_ecc_uncorrectable),
+    .fabric_csr_irq_corrected     (fabric_csr_irq_corrected),
+    .fabric_csr_irq_uncorrectable (fabric_csr_irq_uncorrectable),
+    .fabric_csr_irq_overflow      (fabric_csr_irq_overflow)
+  );
+
+  // ROUTE UPDATE ENGINE
+  uaru_route_engine u_route_engine (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .host_route_cmd_valid   (host_route_cmd_valid),
+    .host_route_cmd         (host_route_cmd),
+    .route_host_cmd_ready   (route_host_cmd_ready),
+    .route_host_done_valid  (route_host_done_valid),
+    .route_host_done_status (route_host_done_status),
+    .route_fabric_req_valid (route_fabric_req_valid),
+    .route_fabric_req       (route_fabric_req),
+    .fabric_route_req_ready (fabric_req_ready[REQ_ROUTE]),
+    .fabric_req_perf        (fabric_req_perf),
+    .fabric_req_rsp         (fabric_req_rsp),
+    .fabric_req_retired_seq (fabric_req_retired_seq),
+    .fabric_init_done       (fabric_init_done),
+    .update_fabric_ready    (update_fabric_ready),
+    .update_intake_pending  (update_intake_pending),
+    .csr_route_move_limit   (csr_route_move_limit),
+    .route_csr_alloc_free   (route_csr_alloc_free)
+  );
+
+endmodule

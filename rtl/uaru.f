@@ -1,0 +1,8 @@
+rtl/pkg/uaru_pkg.sv
+-f rtl/common.f
+-f rtl/fabric.f
+-f rtl/front.f
+-f rtl/trie.f
+-f rtl/host.f
+-f rtl/update.f
+rtl/top/uaru_top.sv
