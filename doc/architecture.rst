@@ -88,8 +88,8 @@ the key number.
      - Member slot read and correct
    * - 47 to 50
      - Next-hop read and correct, result format
-   * - 50 to 52
-     - Result FIFO, ``tvalid`` at L = 52
+   * - 50 to 53
+     - Result FIFO, ``tvalid`` at L = 53
 
 A memory's address is presented in its access stage and its corrected data is registered two cycles
 later. IPv4 keys pass levels 7 to 11 without a read, as does any key whose trie path has ended.

@@ -219,7 +219,7 @@ The result of a key is decided as follows.
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The latency L is 52 clocks for every key and family (``CONFIG.LATENCY``). A key accepted in cycle t
+The latency L is 53 clocks for every key and family (``CONFIG.LATENCY``). A key accepted in cycle t
 has its result's ``tvalid`` asserted in cycle t + L, provided the result port did not stall
 (``tvalid`` high and ``tready`` low) in any cycle from t to t + L - 1. After a stall the latency
 returns to L for every key accepted after the stall ends.

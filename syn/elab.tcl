@@ -5,7 +5,7 @@ foreach lib $macro_libs {
   yosys read_liberty -lib $lib
 }
 
-yosys read_slang -D SYNTHESIS --top uaru_top -f rtl/uaru.f
+yosys read_slang -D SYNTHESIS --unroll-limit=1000000 --top uaru_top -f rtl/uaru.f
 yosys hierarchy -check -top uaru_top
 yosys proc
 yosys opt_clean

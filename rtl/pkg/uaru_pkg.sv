@@ -187,7 +187,7 @@ package uaru_pkg;
   localparam int unsigned StageResult = StageNextHop + 3;  // 50
   localparam int unsigned StageRetire = StageResult;  // every table read is done
   localparam int unsigned MemReadCycles = 2;
-  localparam int unsigned Latency = StageResult + 2;  // 52 clocks from acceptance to tvalid
+  localparam int unsigned Latency = StageResult + 3;  // 53 clocks from acceptance to tvalid
   localparam int unsigned ResultFifoDepth = 64;
   localparam int unsigned GraceCycles = 64;
 
@@ -214,9 +214,12 @@ package uaru_pkg;
     return ~diff[BubbleSeqW-1];
   endfunction
 
+  // Only the valid and key bits matter here
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic slot_is_bubble(input slot_t slot);
     return slot.valid & ~slot.key;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // MAINTENANCE ACCESS
@@ -614,7 +617,7 @@ package uaru_pkg;
   endfunction
 
   function automatic mem_id_e trie_mem(input int unsigned level);
-    return mem_id_e'(MEM_TRIE_L1 + level - 1);
+    return mem_id_e'(MemIdW'(level - 1));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -60,9 +60,9 @@ module uaru_top
   logic rst_sync_n;
 
   uaru_reset_sync u_reset_sync (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rst_sync_n (rst_sync_n)
+    .clk         (clk),
+    .rst_n_async (rst_n),
+    .rst_n       (rst_sync_n)
   );
 
   // MAINTENANCE BUS
@@ -158,6 +158,10 @@ module uaru_top
   end
 
   assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
+
+  // Ready of the idle requester ports is not needed
+  logic unused_req_ready;
+  assign unused_req_ready = ^{fabric_req_ready[REQ_ACL], fabric_req_ready[REQ_STATS], fabric_req_ready[REQ_SCRUB]};
 
   // FABRIC
   uaru_fabric u_fabric (

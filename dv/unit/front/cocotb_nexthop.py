@@ -1,0 +1,418 @@
+"""Next-hop unit: merge, ECMP member select, next-hop read and result format.
+
+Tables are loaded by emulated maintenance accesses, each performed by a bubble
+at the memory's own stage, and the model applies a write to the keys behind
+the bubble that performed it.
+"""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+import front_structs as S
+
+# Small build sizes from the package (UARU_SIZE_SMALL)
+DEPTH = {S.MEM_NEXT_HOP: 1024, S.MEM_ECMP_GROUP: 128, S.MEM_ECMP_MEMBER: 2048}
+DATA_W = {S.MEM_NEXT_HOP: 32, S.MEM_ECMP_GROUP: 32, S.MEM_ECMP_MEMBER: 16}
+STAGE = {S.MEM_ECMP_GROUP: 41, S.MEM_ECMP_MEMBER: 45, S.MEM_NEXT_HOP: 47}
+ECC_PORT = {S.MEM_ECMP_GROUP: "ecc_group", S.MEM_ECMP_MEMBER: "ecc_member", S.MEM_NEXT_HOP: "ecc_next_hop"}
+INPUT_STAGE = 40
+OUTPUT_STAGE = 50
+
+
+def ecmp_slot(flow_hash, slot_base, slot_count):
+    return (slot_base + (((flow_hash & 0xFFFF) * slot_count) >> 16)) & 0xFFFF
+
+
+class Table:
+    """Versioned table words. A version is the input cycle of the bubble that wrote it."""
+
+    def __init__(self):
+        self.history = {}
+
+    def write(self, mem, addr, order, value, error):
+        self.history.setdefault((mem, addr), []).append((order, value, error))
+
+    def read(self, mem, addr, order):
+        value, error = 0, None
+        for written, word, word_error in self.history.get((mem, addr), []):
+            if written < order:
+                value, error = word, word_error
+        return value, error
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.table = Table()
+        self.cycle = 0
+        self.next_seq = 1
+        self.key_num = 0
+        self.min_seq = 0
+        self.ops = []
+        self.sent = {}  # input cycle -> slot fields
+        self.bubble_cycle = {}  # seq -> input cycle
+        self.expected_rsp = {}  # cycle -> (mem, addr, data)
+        self.expected_ecc = {}  # (cycle, port) -> (mem, addr, uncorr)
+        self.results = 0
+        self.status_count = {}
+        self.performed = 0
+        self.ecc_seen = 0
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 10, unit="ns").start()
+        dut.rst_n.value = 0
+        dut.route_nexthop_out_s40.value = 0
+        dut.fabric_ram_head.value = 0
+        dut.fabric_ram_init.value = 0
+        await ClockCycles(dut.clk, 5)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        # clear every word as the init engine would
+        for addr in range(max(DEPTH.values())):
+            await FallingEdge(dut.clk)
+            dut.fabric_ram_init.value = S.pack(S.INIT_BUS, active=1, addr=addr)
+        await FallingEdge(dut.clk)
+        dut.fabric_ram_init.value = 0
+
+    # maintenance
+    def post_write(self, mem, addr, data, flip=0):
+        """Ordered write. flip is a mask of data bits to invert after encoding."""
+        check = S.secded_check(data, DATA_W[mem])
+        error = None
+        if flip:
+            error = "single" if bin(flip).count("1") == 1 else "double"
+        self.ops.append(dict(mem=mem, addr=addr, write=1, raw=1 if flip else 0,
+                             wdata=data ^ flip, wcheck=check if flip else 0, value=data, error=error))
+
+    def post_read(self, mem, addr):
+        self.ops.append(dict(mem=mem, addr=addr, write=0, raw=0, wdata=0, wcheck=0))
+
+    # traffic
+    def random_key(self, ecmp_groups, next_hops):
+        rng = self.rng
+        roll = rng.random()
+        fields = dict(tag=rng.getrandbits(16), family=rng.getrandbits(1),
+                      flow_hash=rng.getrandbits(32), pkt_len=rng.getrandbits(16),
+                      route_enable=1, lookup_error=0, hit=1, source=rng.choice([1, 2]),
+                      kind=S.KIND_NEXT_HOP, index=rng.choice(next_hops), match_len=rng.getrandbits(8))
+        if roll < 0.45:
+            fields["kind"] = S.KIND_ECMP
+            fields["index"] = rng.choice(ecmp_groups) | (rng.getrandbits(4) << 12 if rng.random() < 0.2 else 0)
+        elif roll < 0.85:
+            pass
+        elif roll < 0.89:
+            fields["lookup_error"] = 1
+            fields["hit"] = rng.getrandbits(1)
+        elif roll < 0.93:
+            fields["route_enable"] = 0
+            fields["lookup_error"] = rng.getrandbits(1)
+            fields["hit"] = rng.getrandbits(1)
+        elif roll < 0.97:
+            fields["hit"] = 0
+        else:
+            fields["kind"] = rng.choice([2, 3])
+        return fields
+
+    def expected(self, fields, order):
+        result = dict(tag=fields["tag"], flow_hash=fields["flow_hash"], status=S.RES_FORWARD,
+                      source=fields["source"], match_len=fields["match_len"], next_hop=0,
+                      egress_port=0, rewrite_idx=0, drop=0, punt=0)
+        reads = []
+
+        def fail(status, keep_route=False):
+            result["status"] = status
+            if not keep_route:
+                result["source"] = S.SRC_NONE
+                result["match_len"] = 0
+            return result, reads
+
+        if not fields["route_enable"]:
+            return fail(S.RES_BYPASS)
+        if fields["lookup_error"]:
+            return fail(S.RES_LOOKUP_ERROR)
+        if not fields["hit"]:
+            return fail(S.RES_NO_ROUTE)
+        if fields["kind"] not in (S.KIND_NEXT_HOP, S.KIND_ECMP):
+            return fail(S.RES_LOOKUP_ERROR)
+        index = fields["index"]
+        if fields["kind"] == S.KIND_ECMP:
+            group_addr = (index & 0xFFF) % DEPTH[S.MEM_ECMP_GROUP]
+            word, error = self.table.read(S.MEM_ECMP_GROUP, group_addr, order)
+            reads.append((S.MEM_ECMP_GROUP, group_addr, error))
+            if error == "double":
+                return fail(S.RES_LOOKUP_ERROR)
+            slot_count = (word >> 16) & 0x1FFF
+            if slot_count == 0:
+                return fail(S.RES_NO_ROUTE, keep_route=True)
+            slot = ecmp_slot(fields["flow_hash"], word & 0xFFFF, slot_count)
+            member_addr = slot % DEPTH[S.MEM_ECMP_MEMBER]
+            index, error = self.table.read(S.MEM_ECMP_MEMBER, member_addr, order)
+            reads.append((S.MEM_ECMP_MEMBER, member_addr, error))
+            if error == "double":
+                return fail(S.RES_LOOKUP_ERROR)
+        next_hop_addr = index % DEPTH[S.MEM_NEXT_HOP]
+        word, error = self.table.read(S.MEM_NEXT_HOP, next_hop_addr, order)
+        reads.append((S.MEM_NEXT_HOP, next_hop_addr, error))
+        if error == "double":
+            return fail(S.RES_LOOKUP_ERROR)
+        result.update(next_hop=index, egress_port=word & 0xFF, rewrite_idx=(word >> 8) & 0xFFFF,
+                      drop=(word >> 24) & 1, punt=(word >> 25) & 1)
+        return result, reads
+
+    async def run(self, cycles, key_prob, bubble_prob, key_source):
+        for _ in range(cycles):
+            roll = self.rng.random()
+            if roll < key_prob:
+                await self.step("key", key_source())
+            elif roll < key_prob + bubble_prob:
+                await self.step("bubble")
+            else:
+                await self.step("idle")
+
+    async def idle_until_done(self, limit=20000):
+        """Send bubbles until every posted access is performed and every slot is out."""
+        for _ in range(limit):
+            if not self.ops:
+                break
+            await self.step("bubble")
+        assert not self.ops, f"{len(self.ops)} accesses never performed"
+        for _ in range(OUTPUT_STAGE - INPUT_STAGE + 4):
+            await self.step("idle")
+
+    async def step(self, kind, fields=None):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        cycle = self.cycle
+
+        # drive the slot at stage 40 and the head
+        slot = dict(slot_valid=0, slot_key=0, slot_seq=self.next_seq, slot_key_num=self.key_num)
+        if kind == "key":
+            slot.update(slot_valid=1, slot_key=1)
+            self.key_num += 1
+        elif kind == "bubble":
+            slot.update(slot_valid=1)
+            self.bubble_cycle[self.next_seq] = cycle
+            self.next_seq = (self.next_seq + 1) & 0xFFFF
+        record = dict(slot)
+        record.update(fields or {})
+        dut.route_nexthop_out_s40.value = S.pack(S.ROUTE_OUT, **record)
+        self.sent[cycle] = record
+        if self.ops:
+            op = self.ops[0]
+            dut.fabric_ram_head.value = S.pack(
+                S.MAINT_HEAD, valid=1, min_seq=self.min_seq, requester=S.REQ_HOST, mem=op["mem"],
+                addr=op["addr"], write=op["write"], raw=op["raw"], commit=0,
+                wcheck=op["wcheck"], wdata=op["wdata"])
+        else:
+            dut.fabric_ram_head.value = 0
+
+        await ReadOnly()
+        self.check_done(cycle)
+        self.check_rsp(cycle)
+        self.check_ecc(cycle)
+        self.check_output(cycle)
+
+    def check_done(self, cycle):
+        done = S.unpack(S.MAINT_DONE, int(self.dut.nexthop_fabric_done.value))
+        if not done["valid"]:
+            return
+        assert self.ops, f"cycle {cycle}: done with no head"
+        op = self.ops.pop(0)
+        seq = done["seq"]
+        assert seq in self.bubble_cycle, f"cycle {cycle}: done by unknown bubble {seq}"
+        order = self.bubble_cycle[seq]
+        assert cycle - order == STAGE[op["mem"]] - INPUT_STAGE, (
+            f"cycle {cycle}: mem {op['mem']} performed by a bubble at stage "
+            f"{INPUT_STAGE + cycle - order}")
+        assert done["key_num"] == self.sent[order]["slot_key_num"]
+        assert (seq - self.min_seq) & 0x8000 == 0, "performed in an older bubble"
+        self.min_seq = seq
+        self.performed += 1
+        if op["write"]:
+            self.table.write(op["mem"], op["addr"], order, op["value"], op["error"])
+        else:
+            value, _ = self.table.read(op["mem"], op["addr"], order + 1)
+            self.expected_rsp[cycle + 2] = (op["mem"], op["addr"], value)
+
+    def check_rsp(self, cycle):
+        rsp = S.unpack(S.MAINT_RSP, int(self.dut.nexthop_fabric_rsp.value))
+        expected = self.expected_rsp.pop(cycle, None)
+        if expected is None:
+            assert rsp["valid"] == 0, f"cycle {cycle}: unexpected read response"
+            return
+        mem, addr, value = expected
+        assert rsp["valid"] == 1, f"cycle {cycle}: read response missing"
+        assert (rsp["mem"], rsp["addr"], rsp["rdata"]) == (mem, addr, value), (
+            f"cycle {cycle}: response {rsp['mem']} {rsp['addr']:#x} {rsp['rdata']:#x}")
+        assert rsp["requester"] == S.REQ_HOST
+
+    def check_ecc(self, cycle):
+        for mem, port in ECC_PORT.items():
+            event = S.unpack(S.ECC_EVENT, int(getattr(self.dut, port).value))
+            expected = self.expected_ecc.pop((cycle, mem), None)
+            if expected is None:
+                assert event["valid"] == 0, f"cycle {cycle}: unexpected ECC event on {port}"
+                continue
+            self.ecc_seen += 1
+            assert event["valid"] == 1, f"cycle {cycle}: ECC event missing on {port}"
+            assert (event["mem"], event["addr"], event["uncorr"]) == expected, (
+                f"cycle {cycle}: {port} event {event}")
+            assert event["source"] == 0, "lookup events carry source LOOKUP"
+
+    def check_output(self, cycle):
+        dut = self.dut
+        order = cycle - (OUTPUT_STAGE - INPUT_STAGE)
+        sent = self.sent.pop(order, None)
+        slot = S.unpack(S.SLOT, int(dut.nexthop_fabric_slot_s50.value))
+        valid = int(dut.nexthop_output_valid_s50.value)
+        if sent is None:
+            return
+        assert slot["valid"] == sent["slot_valid"], f"cycle {cycle}: slot valid at stage 50"
+        if slot["valid"]:
+            assert (slot["key"], slot["seq"], slot["key_num"]) == (
+                sent["slot_key"], sent["slot_seq"], sent["slot_key_num"]), f"cycle {cycle}: slot"
+        assert valid == (sent["slot_valid"] and sent["slot_key"]), f"cycle {cycle}: result valid"
+        if not valid:
+            return
+        expected, _ = self.expected(sent, order)
+        result = S.unpack(S.RESULT, int(dut.nexthop_output_result_s50.value))
+        for name, value in expected.items():
+            assert result[name] == value, (
+                f"cycle {cycle}: {name} {result[name]:#x} expected {value:#x} for {sent}")
+        for name in ("acl_hit", "acl_count", "qos", "rule_id", "reserved_86", "reserved_23"):
+            assert result[name] == 0
+        self.results += 1
+        self.status_count[result["status"]] = self.status_count.get(result["status"], 0) + 1
+
+
+def schedule_events(bench, fields, order):
+    """Record the ECC events that a key's reads of flipped words raise."""
+    _, reads = bench.expected(fields, order)
+    for mem, addr, error in reads:
+        if error is not None:
+            cycle = order + STAGE[mem] - INPUT_STAGE + 2
+            bench.expected_ecc[(cycle, mem)] = (mem, addr, int(error == "double"))
+
+
+async def load_tables(bench, groups=24):
+    rng = bench.rng
+    next_hops = rng.sample(range(DEPTH[S.MEM_NEXT_HOP]), 160)
+    for index in next_hops:
+        bench.post_write(S.MEM_NEXT_HOP, index, rng.getrandbits(26))
+    ecmp_groups = rng.sample(range(DEPTH[S.MEM_ECMP_GROUP]), groups)
+    base = 0
+    for number, group in enumerate(ecmp_groups):
+        if number == 0:
+            count = 0
+        elif number == 1:
+            count = 1
+        elif number == 2:
+            count = 700
+        else:
+            count = rng.randint(2, 40)
+        bench.post_write(S.MEM_ECMP_GROUP, group, (count << 16) | base)
+        for slot in range(base, base + count):
+            bench.post_write(S.MEM_ECMP_MEMBER, slot, rng.choice(next_hops))
+        base += count
+    assert base <= DEPTH[S.MEM_ECMP_MEMBER]
+    await bench.idle_until_done()
+    return ecmp_groups, next_hops
+
+
+@cocotb.test()
+async def test_forward_and_ecmp(dut):
+    """Results of every status against the model, ECMP slot by multiply-shift."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    groups, next_hops = await load_tables(bench)
+    await bench.run(4000, 0.85, 0.1, lambda: bench.random_key(groups, next_hops))
+    await bench.idle_until_done()
+    dut._log.info("%d results by status %s, %d accesses", bench.results, bench.status_count,
+                  bench.performed)
+    assert bench.results > 3000
+    for status in (S.RES_FORWARD, S.RES_NO_ROUTE, S.RES_LOOKUP_ERROR, S.RES_BYPASS):
+        assert bench.status_count.get(status, 0) > 20, f"status {status} barely seen"
+
+
+@cocotb.test()
+async def test_writes_under_traffic(dut):
+    """Writes and reads posted while keys flow, each seen from its bubble on."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    groups, next_hops = await load_tables(bench, groups=12)
+    rng = bench.rng
+    for _ in range(40):
+        for _ in range(rng.randint(1, 4)):
+            choice = rng.random()
+            if choice < 0.4:
+                bench.post_write(S.MEM_NEXT_HOP, rng.choice(next_hops), rng.getrandbits(26))
+            elif choice < 0.7:
+                group = rng.choice(groups)
+                word, _ = bench.table.read(S.MEM_ECMP_GROUP, group, 1 << 60)
+                count = (word >> 16) & 0x1FFF
+                if count:
+                    bench.post_write(S.MEM_ECMP_MEMBER, (word & 0xFFFF) + rng.randrange(count),
+                                     rng.choice(next_hops))
+            elif choice < 0.85:
+                bench.post_write(S.MEM_ECMP_GROUP, rng.choice(groups),
+                                 (rng.randint(0, 3) << 16) | rng.randrange(40))
+            else:
+                mem = rng.choice(list(DEPTH))
+                bench.post_read(mem, rng.randrange(DEPTH[mem]))
+        await bench.run(60, 0.85, 0.15, lambda: bench.random_key(groups, next_hops))
+    await bench.idle_until_done()
+    assert not bench.expected_rsp, "read responses missing"
+    dut._log.info("%d results, %d accesses", bench.results, bench.performed)
+    assert bench.performed > 300
+
+
+@cocotb.test()
+async def test_ecc_errors(dut):
+    """Uncorrectable words give lookup errors, corrected words forward, each with its event."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    groups, next_hops = await load_tables(bench, groups=8)
+    rng = bench.rng
+    flipped = []
+    for mem in DEPTH:
+        for double in (False, True):
+            if mem == S.MEM_NEXT_HOP:
+                addr = rng.choice(next_hops)
+            elif mem == S.MEM_ECMP_GROUP:
+                addr = rng.choice(groups[1:])
+            else:
+                word, _ = bench.table.read(S.MEM_ECMP_GROUP, groups[2], 1 << 60)
+                addr = (word & 0xFFFF) + rng.randrange((word >> 16) & 0x1FFF)
+            value, _ = bench.table.read(mem, addr, 1 << 60)
+            bits = rng.sample(range(DATA_W[mem]), 2 if double else 1)
+            bench.post_write(mem, addr, value, flip=sum(1 << b for b in bits))
+            flipped.append((mem, addr, double))
+    await bench.idle_until_done()
+
+    def key_source():
+        fields = bench.random_key(groups, next_hops)
+        if rng.random() < 0.5:
+            mem, addr, _ = rng.choice(flipped)
+            fields.update(lookup_error=0, route_enable=1, hit=1)
+            if mem == S.MEM_NEXT_HOP:
+                fields.update(kind=S.KIND_NEXT_HOP, index=addr)
+            elif mem == S.MEM_ECMP_GROUP:
+                fields.update(kind=S.KIND_ECMP, index=addr)
+            else:
+                fields.update(kind=S.KIND_ECMP, index=groups[2])
+        schedule_events(bench, fields, bench.cycle + 1)
+        return fields
+
+    await bench.run(2000, 0.9, 0.05, key_source)
+    await bench.idle_until_done()
+    assert not bench.expected_ecc, f"{len(bench.expected_ecc)} ECC events missing"
+    dut._log.info("%d results by status %s, %d ECC events", bench.results, bench.status_count,
+                  bench.ecc_seen)
+    assert bench.status_count.get(S.RES_LOOKUP_ERROR, 0) > 100
+    assert bench.ecc_seen > 200

@@ -1,0 +1,40 @@
+// Next-hop unit with its event array flattened for the testbench.
+module uaru_nexthop_harness
+  import uaru_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  route_out_t  route_nexthop_out_s40,
+    input  maint_head_t fabric_ram_head,
+    input  init_bus_t   fabric_ram_init,
+    output maint_done_t nexthop_fabric_done,
+    output maint_rsp_t  nexthop_fabric_rsp,
+    output ecc_event_t  ecc_group,
+    output ecc_event_t  ecc_member,
+    output ecc_event_t  ecc_next_hop,
+    output logic        nexthop_output_valid_s50,
+    output result_t     nexthop_output_result_s50,
+    output slot_t       nexthop_fabric_slot_s50
+);
+
+  ecc_event_t ecc[3];
+
+  assign ecc_group = ecc[0];
+  assign ecc_member = ecc[1];
+  assign ecc_next_hop = ecc[2];
+
+  uaru_nexthop u_nexthop (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .route_nexthop_out_s40    (route_nexthop_out_s40),
+      .fabric_ram_head          (fabric_ram_head),
+      .fabric_ram_init          (fabric_ram_init),
+      .nexthop_fabric_done      (nexthop_fabric_done),
+      .nexthop_fabric_rsp       (nexthop_fabric_rsp),
+      .nexthop_fabric_ecc       (ecc),
+      .nexthop_output_valid_s50 (nexthop_output_valid_s50),
+      .nexthop_output_result_s50(nexthop_output_result_s50),
+      .nexthop_fabric_slot_s50  (nexthop_fabric_slot_s50)
+  );
+
+endmodule

@@ -1,0 +1,55 @@
+// Assertions on the result FIFO and the result stream.
+// Reset is sampled by the clocked disable conditions as well as by the design's flops
+/* verilator lint_off SYNCASYNCNET */
+module uaru_result_out_sva
+  import uaru_pkg::*;
+#(
+    localparam int unsigned StoredW = $clog2(ResultFifoDepth + 1),
+    localparam int unsigned HeadW   = 2
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   nexthop_output_valid_s50,
+    input logic                   m_result_axis_tvalid,
+    input logic                   m_result_axis_tready,
+    input logic [ResultAxisW-1:0] m_result_axis_tdata,
+    input logic                   m_result_axis_tlast,
+    input logic [    StoredW-1:0] stored_count_q,
+    input logic [      HeadW-1:0] head_count_q,
+    input logic                   read_pending_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // FIFO BOUNDS
+  a_no_overflow :
+  assert property (nexthop_output_valid_s50 |-> stored_count_q < StoredW'(ResultFifoDepth));
+  a_head_bound :
+  assert property (32'(head_count_q) + 32'(read_pending_q) <= 3);
+  a_valid_is_head :
+  assert property (m_result_axis_tvalid == (head_count_q != '0));
+
+  // AXI STREAM
+  a_hold_valid :
+  assert property (m_result_axis_tvalid && !m_result_axis_tready |=> m_result_axis_tvalid);
+  a_hold_data :
+  assert property (m_result_axis_tvalid && !m_result_axis_tready |=> $stable(m_result_axis_tdata));
+  a_last :
+  assert property (m_result_axis_tvalid |-> m_result_axis_tlast);
+
+endmodule
+
+bind uaru_result_out uaru_result_out_sva u_result_out_sva (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .nexthop_output_valid_s50(nexthop_output_valid_s50),
+    .m_result_axis_tvalid    (m_result_axis_tvalid),
+    .m_result_axis_tready    (m_result_axis_tready),
+    .m_result_axis_tdata     (m_result_axis_tdata),
+    .m_result_axis_tlast     (m_result_axis_tlast),
+    .stored_count_q          (stored_count_q),
+    .head_count_q            (head_count_q),
+    .read_pending_q          (read_pending_q)
+);
