@@ -67,9 +67,11 @@ table, which is the empty entry of every table, and the update engine initialize
 
 - ``s_key_axis_tready`` and ``s_cmd_axis_tready`` stay low from reset until init is done. Keys and
   commands offered earlier wait.
-- The CSR port accepts and answers accesses from the first cycle after ``rst_n`` is released.
-  ``STATUS.INIT_DONE`` reads 1 once init is done, and ``INIT_PROGRESS`` counts the table words
-  cleared so far. Init takes one cycle per word of the deepest table plus a few cycles (the full-size
+- The CSR port is usable from the first cycle after ``rst_n`` is released. An access presented in
+  that cycle is held by the master as usual and is accepted within four cycles, because the internal
+  reset is released through a two-stage synchronizer and the ready signals come from flops. CSR
+  accesses do not wait for init. ``STATUS.INIT_DONE`` reads 1 once init is done, and
+  ``INIT_PROGRESS`` counts the table words cleared so far. Init takes one cycle per word of the deepest table plus a few cycles (the full-size
   build needs about 131,100 cycles).
 - ``m_result_axis_tvalid`` and ``m_cpl_axis_tvalid`` are low during reset and init.
 
@@ -407,7 +409,7 @@ Completions
      - The command's opcode (the received byte, also for BAD_COMMAND)
    * - 11:8
      - ``beats``
-     - Beats in the completion (5 for MEM_READ, otherwise 1)
+     - Beats in the completion (5 for a MEM_READ that completes OK, otherwise 1)
    * - 31:16
      - ``tag``
      - The command's tag
@@ -427,7 +429,8 @@ Completions
      -
 
 MEM_READ adds beats 1 to 4 with the stored data bits 511:0 (beat 1 holds bits 127:0), zero above
-the memory's width. A completion whose header was unreadable (BAD_COMMAND) echoes the first beat's
+the memory's width. MEM_READ completes OK also when the word is uncorrectable, and the data field's
+flags report the error. A completion whose header was unreadable (BAD_COMMAND) echoes the first beat's
 opcode and tag fields.
 
 Ordering and visibility
@@ -643,7 +646,9 @@ Registers
      - 0x00000200
      - Profile of ingress class c, see below
 
-Counters wrap unless marked saturating. An access to an unmapped offset returns SLVERR. A write to a
+Counters wrap unless marked saturating. COMMANDS counts every command at its ``tlast``, malformed
+ones included. COMPLETIONS and IRQ_STATUS bit 3 count when a completion's last beat leaves. KEYS_HI
+and RESULTS_HI read the value latched by the last read of the low half. An access to an unmapped offset returns SLVERR. A write to a
 read-only register is ignored and returns OKAY. Byte strobes are honoured.
 
 .. list-table:: PROFILE fields

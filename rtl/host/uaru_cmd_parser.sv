@@ -1,0 +1,139 @@
+// Command beat assembly, length check and resynchronization on tlast.
+module uaru_cmd_parser
+  import uaru_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                fabric_init_done,
+    input  logic                s_cmd_axis_tvalid,
+    output logic                s_cmd_axis_tready,
+    input  logic [CmdAxisW-1:0] s_cmd_axis_tdata,
+    input  logic                s_cmd_axis_tlast,
+    output logic                parser_seq_valid,
+    input  logic                seq_parser_ready,
+    output cmd_t                parser_seq_cmd,
+    output logic                parser_seq_bad,          // length or opcode check failed
+    output logic                parser_seq_unsupported,  // well formed, unit not built
+    output logic                parser_csr_cmd_received
+);
+
+  localparam int unsigned HeaderPayloadW = CmdAxisW - 32;
+  localparam int unsigned BeatIndexMax = (1 << BeatCountW) - 1;
+
+  logic                         init_done_q;
+  logic                         beat_fire;
+  logic                         out_fire;
+  logic        [BeatCountW-1:0] beat_index_q;
+  logic        [BeatCountW-1:0] beat_count;
+  logic        [BeatCountW-1:0] expected_q;
+  logic                         header_bad_q;
+  logic                         length_bad;
+  // The reserved header bits are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_header_t                  header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         out_valid_q;
+  cmd_t                         cmd_q;
+  logic                         bad_q;
+  logic                         unsupported_q;
+  opcode_e                      opcode_in;
+  opcode_e                      opcode_now;
+
+  // INPUT HANDSHAKE
+  // The port stays closed through reset and table init, and while a whole
+  // command waits for the sequencer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_done_q <= 1'b0;
+    else if (fabric_init_done != init_done_q) init_done_q <= fabric_init_done;
+  end
+
+  assign s_cmd_axis_tready = init_done_q && !out_valid_q;
+  assign beat_fire = s_cmd_axis_tvalid && s_cmd_axis_tready;
+  assign out_fire = parser_seq_valid && seq_parser_ready;
+  assign header = cmd_header_t'(s_cmd_axis_tdata);
+  assign opcode_in = header.opcode;
+  assign opcode_now = (beat_index_q == '0) ? opcode_in : cmd_q.opcode;
+
+  // BEAT POSITION
+  // The index saturates so that a runaway command can never count back to a
+  // legal length.
+  assign beat_count = (beat_index_q == BeatCountW'(BeatIndexMax)) ? beat_index_q :
+      beat_index_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_index_q <= '0;
+    else if (beat_fire) beat_index_q <= s_cmd_axis_tlast ? '0 : beat_count;
+  end
+
+  // HEADER CHECK
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_q   <= '0;
+      header_bad_q <= 1'b0;
+    end else if (beat_fire && beat_index_q == '0) begin
+      expected_q   <= cmd_beats(opcode_in);
+      header_bad_q <= (cmd_beats(opcode_in) == '0) || (header.beats != cmd_beats(opcode_in));
+    end
+  end
+
+  always_comb begin
+    if (beat_index_q == '0) begin
+      length_bad = (cmd_beats(opcode_in) == '0) || (header.beats != cmd_beats(opcode_in)) ||
+          (cmd_beats(opcode_in) != BeatCountW'(1));
+    end else begin
+      length_bad = header_bad_q || (beat_count != expected_q);
+    end
+  end
+
+  // PAYLOAD CAPTURE
+  always_ff @(posedge clk) begin
+    if (beat_fire) begin
+      if (beat_index_q == '0) begin
+        cmd_q.opcode <= header.opcode;
+        cmd_q.tag <= header.tag;
+        cmd_q.beats <= header.beats;
+        cmd_q.payload[HeaderPayloadW-1:0] <= header.payload;
+        cmd_q.payload[CmdPayloadW-1:HeaderPayloadW] <= '0;
+      end
+      for (int beat = 1; beat < MaxCmdBeats; beat++) begin
+        if (beat_index_q == BeatCountW'(beat)) begin
+          cmd_q.payload[HeaderPayloadW+(beat-1)*CmdAxisW+:CmdAxisW] <= s_cmd_axis_tdata;
+        end
+      end
+    end
+  end
+
+  // WHOLE COMMAND
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q   <= 1'b0;
+      bad_q         <= 1'b0;
+      unsupported_q <= 1'b0;
+    end else if (beat_fire && s_cmd_axis_tlast) begin
+      out_valid_q   <= 1'b1;
+      bad_q         <= length_bad;
+      unsupported_q <= 1'b0;
+      if (!length_bad) begin
+        case (opcode_now)
+          OP_ACL_NODE, OP_ACL_RULE, OP_ACL_ROOT, OP_ACL_SWITCH, OP_COUNTER_READ, OP_MEM_INJECT:
+          unsupported_q <= 1'b1;
+          default: unsupported_q <= 1'b0;
+        endcase
+      end
+    end else if (out_fire) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign parser_seq_valid = out_valid_q;
+  assign parser_seq_cmd = cmd_q;
+  assign parser_seq_bad = bad_q;
+  assign parser_seq_unsupported = unsupported_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) parser_csr_cmd_received <= 1'b0;
+    else if (parser_csr_cmd_received || beat_fire)
+      parser_csr_cmd_received <= beat_fire && s_cmd_axis_tlast;
+  end
+
+endmodule

@@ -1,0 +1,347 @@
+// AXI4-Lite register file, event counters and interrupt.
+module uaru_csr_block
+  import uaru_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    // AXI4-Lite
+    input  logic                    s_csr_axil_awvalid,
+    output logic                    s_csr_axil_awready,
+    input  logic     [CsrAddrW-1:0] s_csr_axil_awaddr,
+    // Protection bits are accepted and not checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [         2:0] s_csr_axil_awprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    s_csr_axil_wvalid,
+    output logic                    s_csr_axil_wready,
+    input  logic     [CsrDataW-1:0] s_csr_axil_wdata,
+    input  logic     [         3:0] s_csr_axil_wstrb,
+    output logic                    s_csr_axil_bvalid,
+    input  logic                    s_csr_axil_bready,
+    output logic     [         1:0] s_csr_axil_bresp,
+    input  logic                    s_csr_axil_arvalid,
+    output logic                    s_csr_axil_arready,
+    input  logic     [CsrAddrW-1:0] s_csr_axil_araddr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [         2:0] s_csr_axil_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    s_csr_axil_rvalid,
+    input  logic                    s_csr_axil_rready,
+    output logic     [CsrDataW-1:0] s_csr_axil_rdata,
+    output logic     [         1:0] s_csr_axil_rresp,
+    output logic                    irq,
+    // status inputs
+    input  logic                    fabric_init_done,
+    input  logic     [        31:0] fabric_csr_init_progress,
+    input  logic                    seq_csr_busy,
+    input  logic                    cpl_csr_stalled,
+    input  logic     [        31:0] route_csr_alloc_free        [NumAllocator],
+    // events
+    input  logic                    intake_csr_key_accepted,
+    input  logic                    intake_csr_bubble_forced,
+    input  logic                    output_csr_result_sent,
+    input  logic                    parser_csr_cmd_received,
+    input  logic                    cpl_csr_sent,
+    input  logic                    cpl_csr_bad_sent,
+    // error log
+    output logic                    csr_fabric_errlog_pop,
+    output logic                    csr_fabric_errlog_clear,
+    input  logic     [        63:0] fabric_csr_errlog_entry,
+    input  logic     [        31:0] fabric_csr_errlog_status,
+    input  logic     [        31:0] fabric_csr_ecc_corrected,
+    input  logic     [        31:0] fabric_csr_ecc_uncorrectable,
+    input  logic                    fabric_csr_irq_corrected,
+    input  logic                    fabric_csr_irq_uncorrectable,
+    input  logic                    fabric_csr_irq_overflow,
+    // control outputs
+    output profile_t                csr_intake_profile          [  NumProfile],
+    output logic     [         3:0] csr_route_move_limit
+);
+
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam int unsigned IrqW = 4;
+  localparam int unsigned IrqCorrected = 0;
+  localparam int unsigned IrqUncorrectable = 1;
+  localparam int unsigned IrqOverflow = 2;
+  localparam int unsigned IrqBadCommand = 3;
+  localparam int unsigned ProfileIndexW = $clog2(NumProfile);
+  localparam int unsigned AllocIndexW = $clog2(NumAllocator);
+  localparam logic [31:0] ProfileReset = 32'h0000_0200;
+  localparam int unsigned CounterW = 64;
+  localparam int unsigned WordW = 32;
+`ifdef UARU_SIZE_SMALL
+  localparam logic SmallBuild = 1'b1;
+`else
+  localparam logic SmallBuild = 1'b0;
+`endif
+  localparam logic [31:0] ConfigValue = {15'd0, SmallBuild, 8'(ResultFifoDepth), 8'(Latency)};
+
+  logic                live_q;
+  logic                aw_held_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CsrAddrW-1:0] aw_addr_q;  // byte offset ignored
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                w_held_q;
+  logic [CsrDataW-1:0] w_data_q;
+  logic [         3:0] w_strb_q;
+  logic                write_fire;
+  logic                read_fire;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CsrAddrW-1:0] read_addr;  // byte offset ignored
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CsrDataW-1:0] read_value;
+  logic                read_mapped;
+  logic                write_mapped;
+  logic [CsrDataW-1:0] byte_mask;
+  logic [         3:0] move_limit_q;
+  logic [    IrqW-1:0] irq_status_q;
+  logic [    IrqW-1:0] irq_enable_q;
+  logic [    IrqW-1:0] irq_set;
+  logic [    IrqW-1:0] irq_clear;
+  logic [    IrqW-1:0] irq_status_next;
+  logic [CounterW-1:0] keys_q;
+  logic [CounterW-1:0] results_q;
+  logic [   WordW-1:0] keys_hi_q;
+  logic [   WordW-1:0] results_hi_q;
+  logic [   WordW-1:0] bubbles_q;
+  logic [   WordW-1:0] commands_q;
+  logic [   WordW-1:0] completions_q;
+  logic [   WordW-1:0] profile_q                         [NumProfile];
+  logic                status_busy;
+
+  // Byte offsets within a word are ignored.
+  function automatic logic csr_mapped(input logic [CsrAddrW-1:2] addr);
+    logic [CsrAddrW-1:0] word_addr;
+    word_addr = {addr, 2'b00};
+    if (word_addr >= CsrProfileBase && word_addr < CsrProfileBase + CsrAddrW'(4 * NumProfile)) begin
+      return 1'b1;
+    end
+    if (word_addr >= CsrAllocFreeBase &&
+        word_addr < CsrAllocFreeBase + CsrAddrW'(4 * NumAllocator)) begin
+      return 1'b1;
+    end
+    unique case (word_addr)
+      CsrId, CsrVersion, CsrControl, CsrStatus, CsrInitProgress, CsrConfig, CsrMoveLimit,
+      CsrIrqStatus, CsrIrqEnable, CsrKeysLo, CsrKeysHi, CsrResultsLo, CsrResultsHi, CsrBubbles,
+      CsrCommands, CsrCompletions, CsrEccCorrected, CsrEccUncorrectable, CsrErrLogStatus,
+      CsrErrLogEntry0, CsrErrLogEntry1, CsrErrLogPop:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // HANDSHAKES
+  // Ready rises one clock after reset is released, so no transfer is taken
+  // while the block is in reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else if (!live_q) live_q <= 1'b1;
+  end
+
+  assign s_csr_axil_awready = live_q && !aw_held_q;
+  assign s_csr_axil_wready = live_q && !w_held_q;
+  assign s_csr_axil_arready = live_q && !s_csr_axil_rvalid;
+  assign write_fire = aw_held_q && w_held_q && !s_csr_axil_bvalid;
+  assign read_fire = s_csr_axil_arvalid && s_csr_axil_arready;
+  assign read_addr = s_csr_axil_araddr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+      aw_addr_q <= '0;
+    end else if (s_csr_axil_awvalid && s_csr_axil_awready) begin
+      aw_held_q <= 1'b1;
+      aw_addr_q <= s_csr_axil_awaddr;
+    end else if (write_fire) begin
+      aw_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_held_q <= 1'b0;
+      w_data_q <= '0;
+      w_strb_q <= '0;
+    end else if (s_csr_axil_wvalid && s_csr_axil_wready) begin
+      w_held_q <= 1'b1;
+      w_data_q <= s_csr_axil_wdata;
+      w_strb_q <= s_csr_axil_wstrb;
+    end else if (write_fire) begin
+      w_held_q <= 1'b0;
+    end
+  end
+
+  assign write_mapped = csr_mapped(aw_addr_q[CsrAddrW-1:2]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_csr_axil_bvalid <= 1'b0;
+      s_csr_axil_bresp  <= RespOkay;
+    end else if (write_fire) begin
+      s_csr_axil_bvalid <= 1'b1;
+      s_csr_axil_bresp  <= write_mapped ? RespOkay : RespSlvErr;
+    end else if (s_csr_axil_bready) begin
+      s_csr_axil_bvalid <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) byte_mask[8*lane+:8] = {8{w_strb_q[lane]}};
+  end
+
+  // WRITABLE REGISTERS
+  function automatic logic write_hits(input logic [CsrAddrW-1:0] target);
+    return write_fire && ({aw_addr_q[CsrAddrW-1:2], 2'b00} == target);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) move_limit_q <= MoveLimitDefault;
+    else if (write_hits(CsrMoveLimit) && w_strb_q[0]) move_limit_q <= w_data_q[3:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) irq_enable_q <= '0;
+    else if (write_hits(CsrIrqEnable) && w_strb_q[0]) irq_enable_q <= w_data_q[IrqW-1:0];
+  end
+
+  for (genvar index = 0; index < NumProfile; index++) begin : gen_profile
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) profile_q[index] <= ProfileReset;
+      else if (write_hits(CsrProfileBase + CsrAddrW'(4 * index))) begin
+        profile_q[index] <= (profile_q[index] & ~byte_mask) | (w_data_q & byte_mask);
+      end
+    end
+    assign csr_intake_profile[index] = profile_t'(profile_q[index]);
+  end
+
+  assign csr_route_move_limit = move_limit_q;
+
+  // COMMAND PULSES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_fabric_errlog_clear <= 1'b0;
+      csr_fabric_errlog_pop   <= 1'b0;
+    end else if (csr_fabric_errlog_clear || csr_fabric_errlog_pop || write_fire) begin
+      csr_fabric_errlog_clear <= write_hits(CsrControl) && w_strb_q[0] && w_data_q[0];
+      csr_fabric_errlog_pop   <= write_hits(CsrErrLogPop);
+    end
+  end
+
+  // INTERRUPT
+  // A new event wins over a write-one-to-clear of the same bit in one cycle.
+  assign irq_set[IrqCorrected] = fabric_csr_irq_corrected;
+  assign irq_set[IrqUncorrectable] = fabric_csr_irq_uncorrectable;
+  assign irq_set[IrqOverflow] = fabric_csr_irq_overflow;
+  assign irq_set[IrqBadCommand] = cpl_csr_bad_sent;
+  assign irq_clear = (write_hits(CsrIrqStatus) && w_strb_q[0]) ? w_data_q[IrqW-1:0] : '0;
+  assign irq_status_next = (irq_status_q & ~irq_clear) | irq_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) irq_status_q <= '0;
+    else if (irq_status_next != irq_status_q) irq_status_q <= irq_status_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) irq <= 1'b0;
+    else if (irq != |(irq_status_next & irq_enable_q)) irq <= |(irq_status_next & irq_enable_q);
+  end
+
+  // EVENT COUNTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) keys_q <= '0;
+    else if (intake_csr_key_accepted) keys_q <= keys_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) results_q <= '0;
+    else if (output_csr_result_sent) results_q <= results_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bubbles_q <= '0;
+    else if (intake_csr_bubble_forced) bubbles_q <= bubbles_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) commands_q <= '0;
+    else if (parser_csr_cmd_received) commands_q <= commands_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) completions_q <= '0;
+    else if (cpl_csr_sent) completions_q <= completions_q + 1'b1;
+  end
+
+  // Reading a low half freezes the high half of the same instant.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keys_hi_q <= '0;
+    end else if (read_fire && {read_addr[CsrAddrW-1:2], 2'b00} == CsrKeysLo) begin
+      keys_hi_q <= keys_q[CounterW-1:WordW];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      results_hi_q <= '0;
+    end else if (read_fire && {read_addr[CsrAddrW-1:2], 2'b00} == CsrResultsLo) begin
+      results_hi_q <= results_q[CounterW-1:WordW];
+    end
+  end
+
+  // READ MUX
+  assign status_busy = seq_csr_busy;
+
+  always_comb begin
+    logic [CsrAddrW-1:0] word_addr;
+    word_addr   = {read_addr[CsrAddrW-1:2], 2'b00};
+    read_mapped = csr_mapped(read_addr[CsrAddrW-1:2]);
+    read_value  = '0;
+    if (word_addr >= CsrProfileBase && word_addr < CsrProfileBase + CsrAddrW'(4 * NumProfile)) begin
+      read_value = profile_q[word_addr[ProfileIndexW+1:2]];
+    end else if (word_addr >= CsrAllocFreeBase &&
+                 word_addr < CsrAllocFreeBase + CsrAddrW'(4 * NumAllocator)) begin
+      read_value = route_csr_alloc_free[word_addr[AllocIndexW+1:2]];
+    end else begin
+      unique case (word_addr)
+        CsrId: read_value = IdValue;
+        CsrVersion: read_value = VersionValue;
+        CsrStatus: read_value = {29'd0, cpl_csr_stalled, status_busy, fabric_init_done};
+        CsrInitProgress: read_value = fabric_csr_init_progress;
+        CsrConfig: read_value = ConfigValue;
+        CsrMoveLimit: read_value = 32'(move_limit_q);
+        CsrIrqStatus: read_value = 32'(irq_status_q);
+        CsrIrqEnable: read_value = 32'(irq_enable_q);
+        CsrKeysLo: read_value = keys_q[WordW-1:0];
+        CsrKeysHi: read_value = keys_hi_q;
+        CsrResultsLo: read_value = results_q[WordW-1:0];
+        CsrResultsHi: read_value = results_hi_q;
+        CsrBubbles: read_value = bubbles_q;
+        CsrCommands: read_value = commands_q;
+        CsrCompletions: read_value = completions_q;
+        CsrEccCorrected: read_value = fabric_csr_ecc_corrected;
+        CsrEccUncorrectable: read_value = fabric_csr_ecc_uncorrectable;
+        CsrErrLogStatus: read_value = fabric_csr_errlog_status;
+        CsrErrLogEntry0: read_value = fabric_csr_errlog_entry[31:0];
+        CsrErrLogEntry1: read_value = fabric_csr_errlog_entry[63:32];
+        default: read_value = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_csr_axil_rvalid <= 1'b0;
+      s_csr_axil_rdata  <= '0;
+      s_csr_axil_rresp  <= RespOkay;
+    end else if (read_fire) begin
+      s_csr_axil_rvalid <= 1'b1;
+      s_csr_axil_rdata  <= read_value;
+      s_csr_axil_rresp  <= read_mapped ? RespOkay : RespSlvErr;
+    end else if (s_csr_axil_rready) begin
+      s_csr_axil_rvalid <= 1'b0;
+    end
+  end
+
+endmodule
