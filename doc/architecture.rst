@@ -355,3 +355,25 @@ hop. Every error is counted and logged with its memory id, address and syndrome,
 (uncorrectable and corrected) so that a hot corrected word cannot hide an uncorrectable one. A command
 that reads an uncorrectable word aborts before its commit and never writes the failed data back under
 a fresh codeword.
+
+Rules for the units not built yet
+---------------------------------
+
+The host table, the long-prefix table, the ACL, the counters and the scrubber are not built yet. These
+rules were settled while the plan was reviewed, and the units must follow them.
+
+- Long-prefix compare array. The array stays in flops, because a parallel compare needs every entry
+  in every cycle. Each entry carries SECDED check bits rather than parity. Every compare uses the
+  corrected entry, so a single flipped bit changes no result. A double-bit error gives LOOKUP_ERROR
+  to an IPv6 key without a host-table hit. Either kind of error requests a repair bubble at once,
+  which reloads the entry from its golden copy in SECDED SRAM and logs the event, so a repair does
+  not wait for the scrubber's walk or for an idle intake cycle.
+- ACL per family. A profile has an ACL enable and a table number for each family, so a dual-stack
+  ingress class has an IPv4 and an IPv6 ACL. A key whose selected table root names the other family
+  completes with LOOKUP_ERROR, which the host can avoid by programming the profile consistently.
+- Cuckoo move abort. A host-table insert makes its moves from the far end back, and each move writes
+  the entry into its new slot before the next write reuses its old slot. If an uncorrectable read
+  aborts the insert after a move, the engine clears the last moved entry's old slot with an ordered
+  write before the completion, so no route is left in two slots.
+- Counters. A counter read or clear is one operation in the statistics pipeline, placed in a bubble,
+  so no increment is lost, and an uncorrectable counter word is written back poisoned.

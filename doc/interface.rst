@@ -474,10 +474,15 @@ smallest number with 2^r >= W + r + 1, and the word has r + 1 check bits. Number
 positions 1 to W + r. The positions that are powers of two hold the Hamming check bits c0 to c(r-1)
 (c_i at position 2^i), and the data bits d0 to d(W-1) fill the other positions in increasing order.
 c_i is the XOR of the data bits whose position has bit i set. c_r is the XOR of all data bits and of
-c0 to c(r-1). The stored check field holds c_i in bit i. The syndrome is the recomputed check field
-XOR the stored one. A nonzero syndrome with odd overall parity is a single-bit error and is corrected
-(if bits r-1:0 of the syndrome are zero, the error is in c_r). A nonzero syndrome with even overall
-parity is uncorrectable. Zero data has zero check bits, so an all-zero codeword is a valid empty word.
+c0 to c(r-1). The stored check field holds c_i in bit i. Syndrome bits r-1:0 are the recomputed c0 to c(r-1)
+XOR the stored ones, and syndrome bit r is the XOR of every stored bit (data, c0 to c(r-1) and c_r).
+
+- A zero syndrome is a clean word.
+- Syndrome bit r set is a single-bit error at the codeword position given by bits r-1:0, which is
+  corrected. Position 0 means the error is in c_r. A position above W + r is uncorrectable.
+- Syndrome bit r clear with nonzero bits r-1:0 is an uncorrectable (double-bit) error.
+
+Zero data has zero check bits, so an all-zero codeword is a valid empty word.
 
 .. list-table::
    :header-rows: 1

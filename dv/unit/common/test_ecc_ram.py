@@ -1,0 +1,341 @@
+"""uaru_ecc_ram against a cycle model: perform rule, done, responses two cycles after the
+access, raw access, lookup reads, ECC events and init."""
+
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+import secded_ref as ref
+from packing import (ECC_EVENT, ECC_SRC_LOOKUP, ECC_SRC_MAINT, ECC_SRC_SCRUB, INIT_BUS,
+                     MAINT_DONE, MAINT_HEAD, MAINT_REQ, MAINT_RSP, REQ_HOST, REQ_ROUTE,
+                     REQ_SCRUB, SLOT, seq_ge)
+from unit_build import REPO, filelist, macro_models, package, run_unit
+
+DEPTH = 300
+WIDTH = 72
+MEM_ID = 11  # MEM_ROUTE_RESULT
+CHECK_W = ref.hamming_bits(WIDTH) + 1
+
+
+def decode(data, check):
+    """(corrected data, syndrome, corrected, uncorrectable) from the code definition."""
+    r = ref.hamming_bits(WIDTH)
+    hamming = (ref.encode(data, WIDTH) ^ check) & ((1 << r) - 1)
+    parity = (bin(data).count("1") + bin(check).count("1")) & 1
+    syndrome = hamming | (parity << r)
+    if syndrome == 0:
+        return data, 0, 0, 0
+    if not parity:
+        return data, syndrome, 0, 1
+    if hamming > ref.code_length(WIDTH) - 1:
+        return data, syndrome, 0, 1
+    if hamming == 0 or bin(hamming).count("1") == 1:
+        return data, syndrome, 1, 0
+    index = ref.data_positions(WIDTH).index(hamming)
+    return data ^ (1 << index), syndrome, 1, 0
+
+
+class Model:
+    def __init__(self):
+        self.words = {}  # addr -> (data, check)
+        self.pending = []  # (cycle due, kind, payload)
+
+    def read(self, addr):
+        return self.words.get(addr, (0, 0))
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = Model()
+        self.cycle = 0
+        self.seq = 1
+        self.key_num = 0
+        self.performed = 0
+        self.lookups = 0
+        self.events = 0
+        self.responses = 0
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.slot_s0.value = 0
+        dut.lookup_ram_rd_en_s0.value = 0
+        dut.lookup_ram_addr_s0.value = 0
+        dut.fabric_ram_head.value = 0
+        dut.fabric_ram_init.value = 0
+
+    async def step(self, slot, lookup_addr=None, head=None, init_addr=None):
+        """Drive one cycle and check every output against the model."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.slot_s0.value = SLOT.pack(**slot)
+        dut.lookup_ram_rd_en_s0.value = int(lookup_addr is not None)
+        dut.lookup_ram_addr_s0.value = lookup_addr or 0
+        dut.fabric_ram_head.value = MAINT_HEAD.pack(**head) if head else 0
+        dut.fabric_ram_init.value = (INIT_BUS.pack(active=1, addr=init_addr)
+                                     if init_addr is not None else 0)
+        await Timer(1, unit="ns")
+
+        # perform rule
+        hit = (head is not None and head["valid"] and init_addr is None
+               and MAINT_REQ.unpack(head["req"])["mem"] == MEM_ID
+               and slot["valid"] and not slot["key"] and seq_ge(slot["seq"], head["min_seq"]))
+        done = MAINT_DONE.unpack(int(dut.ram_fabric_done.value))
+        if hit:
+            assert done == {"valid": 1, "seq": slot["seq"], "key_num": slot["key_num"]}, (
+                self.cycle, done)
+            self.performed += 1
+        else:
+            assert int(dut.ram_fabric_done.value) == 0, (self.cycle, "done while not performed")
+
+        # model the access of this cycle, results due two cycles later
+        model = self.model
+        due = self.cycle + 2
+        if init_addr is not None:
+            if init_addr < DEPTH:
+                model.words[init_addr] = (0, 0)
+        elif hit:
+            req = MAINT_REQ.unpack(head["req"])
+            in_range = req["addr"] < DEPTH
+            if req["write"]:
+                if in_range:
+                    data = req["wdata"] & ((1 << WIDTH) - 1)
+                    check = (req["wcheck"] & ((1 << CHECK_W) - 1) if req["raw"]
+                             else ref.encode(data, WIDTH))
+                    model.words[req["addr"]] = (data, check)
+            else:
+                data, check = model.read(req["addr"]) if in_range else (0, 0)
+                model.pending.append((due, "maint", (req, data, check)))
+        elif lookup_addr is not None:
+            data, check = model.read(lookup_addr)
+            model.pending.append((due, "lookup", (lookup_addr, data, check)))
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        self.cycle += 1
+        self.check_outputs()
+
+    def check_outputs(self):
+        dut = self.dut
+        due_now = [item for item in self.model.pending if item[0] == self.cycle]
+        self.model.pending = [item for item in self.model.pending if item[0] > self.cycle]
+        expected_rsp = 0
+        expected_event = 0
+        expected_err = 0
+        for _, kind, payload in due_now:
+            if kind == "lookup":
+                addr, data, check = payload
+                corrected, syndrome, corr, uncorr = decode(data, check)
+                if not uncorr:
+                    assert int(dut.ram_lookup_data_s2.value) == corrected, (self.cycle, addr)
+                expected_err = uncorr
+                source = ECC_SRC_LOOKUP
+                self.lookups += 1
+            else:
+                req, data, check = payload
+                corrected, syndrome, corr, uncorr = decode(data, check)
+                expected_rsp = MAINT_RSP.pack(
+                    valid=1, requester=req["requester"], mem=MEM_ID, addr=req["addr"],
+                    err_corr=corr, err_uncorr=uncorr, syndrome=syndrome, rcheck=check,
+                    rdata=data if req["raw"] else corrected)
+                source = ECC_SRC_SCRUB if req["requester"] == REQ_SCRUB else ECC_SRC_MAINT
+                addr = req["addr"]
+                self.responses += 1
+            if corr or uncorr:
+                expected_event = ECC_EVENT.pack(valid=1, uncorr=uncorr, source=source,
+                                                mem=MEM_ID, addr=addr, syndrome=syndrome)
+                self.events += 1
+        assert int(dut.ram_lookup_err_s2.value) == expected_err, self.cycle
+        assert int(dut.ram_fabric_rsp.value) == expected_rsp, (
+            self.cycle, MAINT_RSP.unpack(int(dut.ram_fabric_rsp.value)))
+        assert int(dut.ram_fabric_ecc.value) == expected_event, (
+            self.cycle, ECC_EVENT.unpack(int(dut.ram_fabric_ecc.value)))
+
+    def key(self):
+        slot = dict(valid=1, key=1, seq=0, key_num=self.key_num)
+        self.key_num += 1
+        return slot
+
+    def bubble(self, seq=None):
+        slot = dict(valid=1, key=0, seq=self.seq if seq is None else seq,
+                    key_num=self.key_num)
+        if seq is None:
+            self.seq = (self.seq + 1) & 0xFFFF
+        return slot
+
+
+def head_of(min_seq, valid=1, **req):
+    fields = dict(requester=REQ_ROUTE, mem=MEM_ID)
+    fields.update(req)
+    return dict(valid=valid, min_seq=min_seq, req=MAINT_REQ.pack(**fields))
+
+
+async def reset_and_init(dut, bench):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    bench.idle_inputs()
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    for addr in range(DEPTH + 4):
+        await bench.step(dict(valid=0, key=0, seq=0, key_num=0), init_addr=addr)
+
+
+@cocotb.test()
+async def ecc_ram_directed(dut):
+    """Perform rule, raw access and error reporting, case by case."""
+    bench = Bench(dut)
+    await reset_and_init(dut, bench)
+    step = bench.step
+
+    # cleared words read as zero with no error
+    for addr in (0, 1, DEPTH - 1):
+        await step(bench.key(), lookup_addr=addr)
+
+    # a write waits for a bubble no older than min_seq
+    write = head_of(100, addr=7, write=1, wdata=0x123456789ABCDEF01)
+    await step(bench.key(), head=write)
+    await step(bench.bubble(seq=99), head=write)
+    await step(bench.bubble(seq=100), head=write)
+    assert bench.performed == 1
+    # another memory's head and an invalid head are ignored
+    await step(bench.bubble(seq=101), head=head_of(100, mem=12, write=1, addr=7))
+    await step(bench.bubble(seq=102), head=head_of(100, valid=0, write=1, addr=7))
+    assert bench.performed == 1
+    await step(bench.key(), lookup_addr=7)
+    await step(bench.key())
+    await step(bench.key())
+
+    # reads through the maintenance port, corrected and raw
+    await step(bench.bubble(seq=103), head=head_of(100, requester=REQ_HOST, addr=7))
+    await step(bench.bubble(seq=104), head=head_of(100, requester=REQ_HOST, addr=7, raw=1))
+    await step(bench.key())
+    await step(bench.key())
+
+    # raw writes that plant single and double errors
+    data = 0xFEDCBA9876543210AA
+    check = ref.encode(data, WIDTH)
+    await step(bench.bubble(seq=110), head=head_of(
+        105, requester=REQ_HOST, addr=20, write=1, raw=1, wdata=data ^ (1 << 5), wcheck=check))
+    await step(bench.bubble(seq=111), head=head_of(
+        105, requester=REQ_HOST, addr=21, write=1, raw=1, wdata=data ^ 3, wcheck=check))
+    await step(bench.bubble(seq=112), head=head_of(
+        105, requester=REQ_HOST, addr=22, write=1, raw=1, wdata=data, wcheck=check ^ 1))
+    for addr in (20, 21, 22):
+        await step(bench.key(), lookup_addr=addr)
+    await step(bench.bubble(seq=113), head=head_of(105, requester=REQ_SCRUB, addr=21, raw=1))
+    await step(bench.bubble(seq=114), head=head_of(105, requester=REQ_SCRUB, addr=20))
+    await step(bench.key())
+    await step(bench.key())
+
+    # out-of-range accesses are performed without touching the array
+    await step(bench.bubble(seq=120), head=head_of(115, addr=DEPTH + 5, write=1, wdata=5))
+    await step(bench.bubble(seq=121), head=head_of(115, addr=DEPTH + 5))
+    await step(bench.key(), lookup_addr=DEPTH - 1)
+    await step(bench.key())
+    await step(bench.key())
+
+    # the seq compare wraps modulo 2**16
+    await step(bench.bubble(seq=3), head=head_of(0xFFF0, addr=9, write=1, wdata=77))
+    await step(bench.key(), lookup_addr=9)
+    await step(bench.key())
+    await step(bench.key())
+    assert bench.performed == 11, bench.performed
+    assert bench.events == 5, bench.events
+    assert bench.responses == 5, bench.responses
+
+
+@cocotb.test()
+async def ecc_ram_random(dut):
+    """Random keys, bubbles, heads and planted errors against the model."""
+    rng = random.Random(5)
+    bench = Bench(dut)
+    await reset_and_init(dut, bench)
+    for _ in range(4000):
+        if rng.random() < 0.5:
+            slot = bench.key()
+            lookup = rng.randrange(DEPTH) if rng.random() < 0.7 else None
+        else:
+            slot = bench.bubble()
+            lookup = None
+        head = None
+        if rng.random() < 0.7:
+            write = rng.random() < 0.5
+            raw = rng.random() < 0.3
+            data = rng.getrandbits(WIDTH)
+            check = ref.encode(data, WIDTH)
+            if raw:
+                for _ in range(rng.choice([0, 1, 1, 2])):
+                    position = rng.randrange(ref.code_length(WIDTH))
+                    data, check = ref.flip(data, check, WIDTH, position)
+            head = head_of(
+                (bench.seq + rng.randrange(-6, 3)) & 0xFFFF,
+                requester=rng.choice([REQ_HOST, REQ_ROUTE, REQ_SCRUB]),
+                mem=MEM_ID if rng.random() < 0.8 else 12,
+                addr=rng.randrange(DEPTH + 8) if rng.random() < 0.1 else rng.randrange(40),
+                write=int(write), raw=int(raw), wdata=data, wcheck=check)
+        await bench.step(slot, lookup_addr=lookup if lookup is None else lookup % 40,
+                         head=head)
+    dut._log.info("performed %d lookups %d responses %d events %d", bench.performed,
+                  bench.lookups, bench.responses, bench.events)
+    assert bench.performed > 600 and bench.lookups > 800 and bench.events > 100
+
+
+async def random_cycles(bench, rng, count):
+    for _ in range(count):
+        if rng.random() < 0.5:
+            slot = bench.key()
+            lookup = rng.randrange(40) if rng.random() < 0.7 else None
+        else:
+            slot = bench.bubble()
+            lookup = None
+        write = rng.random() < 0.5
+        data = rng.getrandbits(WIDTH)
+        head = head_of((bench.seq + rng.randrange(-6, 3)) & 0xFFFF, addr=rng.randrange(40),
+                       write=int(write), wdata=data)
+        await bench.step(slot, lookup_addr=lookup, head=head if rng.random() < 0.7 else None)
+
+
+@cocotb.test()
+async def ecc_ram_reset_mid_traffic(dut):
+    """Reset drops reads in flight and keeps the array. The first cycle after reset
+    already performs an access."""
+    rng = random.Random(6)
+    bench = Bench(dut)
+    await reset_and_init(dut, bench)
+    await random_cycles(bench, rng, 300)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await Timer(100, unit="ps")
+    assert int(dut.ram_fabric_rsp.value) == 0
+    assert int(dut.ram_fabric_ecc.value) == 0
+    assert int(dut.ram_lookup_err_s2.value) == 0
+    bench.model.pending = []
+    bench.idle_inputs()
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.cycle += 3
+    performed = bench.performed
+    slot = bench.bubble()
+    await bench.step(slot, head=head_of(slot["seq"], addr=3))
+    assert bench.performed == performed + 1
+    await random_cycles(bench, rng, 300)
+    for addr in range(40):
+        await bench.step(bench.key(), lookup_addr=addr)
+
+
+@pytest.mark.parametrize("macros", [False, True], ids=["flops", "macros"])
+def test_ecc_ram(macros):
+    sources = package() + filelist("common") + filelist("sva_common") + [
+        REPO / "dv/unit/common/tb_ecc_ram.sv"]
+    defines = {}
+    if macros:
+        sources = macro_models() + sources
+        defines["UARU_USE_MACROS"] = 1
+    run_unit("ecc_ram_macros" if macros else "ecc_ram_flops", "tb_ecc_ram", sources,
+             "test_ecc_ram", REPO / "dv/unit/common", seed=4, defines=defines)

@@ -1,0 +1,508 @@
+"""uaru_fabric: maintenance ordering against a model of slots moving down the pipeline,
+the init engine and the error log."""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+
+from packing import (ECC_EVENT, INIT_BUS, MAINT_DONE, MAINT_HEAD, MAINT_PERF,  # noqa: E402
+                     MAINT_REQ, MAINT_RSP, MEM_BARRIER, SLOT, seq_ge)
+from unit_build import REPO, filelist, package, run_unit  # noqa: E402
+
+NUM_REQUESTER = 5
+NUM_ECC_PORT = 15
+RETIRE_STAGE = 50
+QUEUE_LIMIT = 5  # head register plus four queue entries
+MAX_DEPTH_SMALL = 2048  # deepest memory of the small build
+
+
+async def reset(dut, ready=1):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.req_fabric_valid.value = 0
+    dut.req_fabric_req_flat.value = 0
+    dut.ram_fabric_done.value = 0
+    dut.ram_fabric_rsp.value = 0
+    dut.ram_fabric_ecc_flat.value = 0
+    dut.intake_fabric_slot_s1.value = 0
+    dut.output_fabric_slot_retire.value = 0
+    dut.update_fabric_ready.value = ready
+    dut.csr_fabric_errlog_pop.value = 0
+    dut.csr_fabric_errlog_clear.value = 0
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+# ---------------------------------------------------------------------------
+# MAINTENANCE ORDERING
+# ---------------------------------------------------------------------------
+class Pipeline:
+    """Slots at stages 0 to RETIRE_STAGE. None is an empty stage."""
+
+    def __init__(self, seq):
+        self.stages = [None] * (RETIRE_STAGE + 1)
+        self.seq = seq
+        self.key_num = 0
+
+    def advance(self, bubble):
+        if bubble:
+            slot = dict(valid=1, key=0, seq=self.seq, key_num=self.key_num)
+            self.seq = (self.seq + 1) & 0xFFFF
+        else:
+            slot = dict(valid=1, key=1, seq=0, key_num=self.key_num)
+            self.key_num += 1
+        self.stages = [slot] + self.stages[:-1]
+
+    def packed(self, stage):
+        slot = self.stages[stage]
+        return SLOT.pack(**slot) if slot else 0
+
+    def bubble_at(self, stage):
+        slot = self.stages[stage]
+        return slot if slot and not slot["key"] else None
+
+
+class OrderBench:
+    def __init__(self, dut, rng, mems, seq_start=1):
+        self.dut = dut
+        self.rng = rng
+        self.mems = mems  # mem id -> access stage
+        self.pipe = Pipeline(seq_start)
+        self.offers = [None] * NUM_REQUESTER  # request held on each requester
+        self.posted = []  # requests in posting order
+        self.performed = 0
+        self.last_seq = None
+        self.min_seq = 0
+        self.retired_seq = 0
+        self.expect_perf = 0
+        self.rsp_due = {}
+        self.cycle = 0
+        self.barriers = 0
+        self.reads = 0
+        self.backpressure = 0
+
+    def new_request(self, requester):
+        rng = self.rng
+        if rng.random() < 0.08:
+            mem = MEM_BARRIER
+        else:
+            mem = rng.choice(list(self.mems))
+        return dict(requester=requester, mem=mem, addr=rng.randrange(1 << 12),
+                    write=int(rng.random() < 0.6), raw=int(rng.random() < 0.1),
+                    commit=int(rng.random() < 0.2), wcheck=rng.getrandbits(16),
+                    wdata=rng.getrandbits(64))
+
+    async def cycle_once(self, bubble_prob, post_prob, others_prob):
+        dut = self.dut
+        rng = self.rng
+        await FallingEdge(dut.clk)
+        self.pipe.advance(rng.random() < bubble_prob)
+        dut.intake_fabric_slot_s1.value = self.pipe.packed(1)
+        dut.output_fabric_slot_retire.value = self.pipe.packed(RETIRE_STAGE)
+
+        # requesters keep an offer until it is taken
+        for requester in range(NUM_REQUESTER):
+            chance = post_prob if requester == 1 else others_prob
+            if self.offers[requester] is None and rng.random() < chance:
+                self.offers[requester] = self.new_request(requester)
+        valid = 0
+        flat = 0
+        for requester, offer in enumerate(self.offers):
+            if offer is not None:
+                valid |= 1 << requester
+                flat |= MAINT_REQ.pack(**offer) << (requester * MAINT_REQ.width)
+        dut.req_fabric_valid.value = valid
+        dut.req_fabric_req_flat.value = flat
+
+        # head as registered at the last edge
+        waiting = len(self.posted) - self.performed
+        head = MAINT_HEAD.unpack(int(dut.fabric_ram_head.value))
+        assert head["valid"] == int(waiting > 0), (self.cycle, "head valid", waiting)
+        assert head["min_seq"] == self.min_seq, (self.cycle, head["min_seq"], self.min_seq)
+        assert int(dut.fabric_intake_queue_busy.value) == int(waiting > 0), self.cycle
+        performed = None
+        if waiting:
+            expected = self.posted[self.performed]
+            assert MAINT_REQ.unpack(head["req"]) == expected, (self.cycle, "head out of order")
+            if expected["mem"] == MEM_BARRIER:
+                stage = 1
+            else:
+                stage = self.mems[expected["mem"]]
+            slot = self.pipe.bubble_at(stage)
+            if slot and seq_ge(slot["seq"], self.min_seq):
+                performed = (expected, slot)
+
+        # memories report their access, the arbiter does barriers itself
+        if performed and performed[0]["mem"] != MEM_BARRIER:
+            dut.ram_fabric_done.value = MAINT_DONE.pack(valid=1, seq=performed[1]["seq"],
+                                                        key_num=performed[1]["key_num"])
+        else:
+            dut.ram_fabric_done.value = 0
+        rsp = self.rsp_due.pop(self.cycle, 0)
+        dut.ram_fabric_rsp.value = rsp
+        await Timer(1, unit="ns")
+
+        # outputs of this cycle
+        assert int(dut.fabric_req_rsp.value) == rsp, self.cycle
+        assert int(dut.fabric_req_perf.value) == self.expect_perf, (
+            self.cycle, MAINT_PERF.unpack(int(dut.fabric_req_perf.value)))
+        assert int(dut.fabric_req_retired_seq.value) == self.retired_seq, self.cycle
+        ready = int(dut.fabric_req_ready.value)
+        expected_ready = 0
+        if valid and waiting < QUEUE_LIMIT:
+            expected_ready = valid & -valid
+        assert ready == expected_ready, (self.cycle, bin(valid), bin(ready), waiting)
+        if valid and not ready:
+            self.backpressure += 1
+
+        # state after the edge
+        if ready:
+            requester = ready.bit_length() - 1
+            self.posted.append(self.offers[requester])
+            self.offers[requester] = None
+        self.expect_perf = 0
+        if performed:
+            request, slot = performed
+            if self.last_seq is not None:
+                assert seq_ge(slot["seq"], self.last_seq), (self.cycle, "older bubble")
+            self.last_seq = slot["seq"]
+            self.performed += 1
+            self.min_seq = slot["seq"]
+            self.expect_perf = MAINT_PERF.pack(
+                valid=1, requester=request["requester"], write=request["write"],
+                commit=request["commit"], seq=slot["seq"], key_num=slot["key_num"])
+            if request["mem"] == MEM_BARRIER:
+                self.barriers += 1
+            elif not request["write"]:
+                self.reads += 1
+                self.rsp_due[self.cycle + 2] = MAINT_RSP.pack(
+                    valid=1, requester=request["requester"], mem=request["mem"],
+                    addr=request["addr"], rdata=request["wdata"] ^ 0x5A5A)
+        elif seq_ge(self.retired_seq, self.min_seq):
+            self.min_seq = self.retired_seq
+        retiring = self.pipe.bubble_at(RETIRE_STAGE)
+        if retiring:
+            self.retired_seq = retiring["seq"]
+        self.cycle += 1
+
+    async def drain(self, limit):
+        for _ in range(limit):
+            if len(self.posted) == self.performed and not any(self.offers):
+                return
+            await self.cycle_once(0.5, 0.0, 0.0)
+        raise AssertionError(f"{len(self.posted) - self.performed} accesses never performed")
+
+
+def random_memories(rng):
+    """Built memory ids at random access stages between 2 and 47."""
+    return {mem: rng.randrange(2, 48) for mem in range(15)}
+
+
+@cocotb.test()
+async def arbiter_ordering(dut):
+    """Random bubbles, memory stages and posting, in phases of sparse and dense bubbles."""
+    rng = random.Random(21)
+    await reset(dut)
+    bench = OrderBench(dut, rng, random_memories(rng))
+    for phase in range(8):
+        bubble_prob = [0.125, 0.5, 0.05, 0.9][phase % 4]
+        for _ in range(600):
+            await bench.cycle_once(bubble_prob, 0.5, 0.03)
+    await bench.drain(2000)
+    dut._log.info("posted %d barriers %d reads %d backpressure cycles %d",
+                  len(bench.posted), bench.barriers, bench.reads, bench.backpressure)
+    assert len(bench.posted) > 400 and bench.barriers > 10 and bench.backpressure > 100
+
+
+@cocotb.test()
+async def arbiter_upstream_after_downstream(dut):
+    """Alternating far and near memories: every access takes a newer bubble."""
+    rng = random.Random(22)
+    await reset(dut)
+    bench = OrderBench(dut, rng, {0: 4, 12: 47, 5: 19})
+    for _ in range(1500):
+        await bench.cycle_once(0.125, 0.6, 0.0)
+    await bench.drain(2000)
+    assert len(bench.posted) > 100
+
+
+@cocotb.test()
+async def arbiter_seq_wrap(dut):
+    """More than 65,536 bubbles, so every compare crosses the 16-bit wrap."""
+    rng = random.Random(23)
+    await reset(dut)
+    bench = OrderBench(dut, rng, random_memories(rng))
+    for _ in range(67000):
+        await bench.cycle_once(1.0, 0.05, 0.0)
+    assert bench.pipe.seq < 0x8000 and bench.cycle > 65536, (bench.pipe.seq, bench.cycle)
+    await bench.drain(2000)
+
+
+@cocotb.test()
+async def arbiter_reset_mid_traffic(dut):
+    """Reset with accesses queued empties the queue. An offer in the first cycle after
+    reset is taken, and performed in order with what follows."""
+    rng = random.Random(24)
+    await reset(dut)
+    bench = OrderBench(dut, rng, random_memories(rng))
+    for _ in range(400):
+        await bench.cycle_once(0.05, 0.8, 0.05)
+    assert len(bench.posted) - bench.performed > 0, "nothing queued at reset"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.req_fabric_valid.value = 0
+    dut.ram_fabric_done.value = 0
+    dut.ram_fabric_rsp.value = 0
+    await Timer(100, unit="ps")
+    head = MAINT_HEAD.unpack(int(dut.fabric_ram_head.value))
+    assert (head["valid"], head["min_seq"]) == (0, 0)
+    assert int(dut.fabric_req_perf.value) == 0
+    assert int(dut.fabric_intake_queue_busy.value) == 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench = OrderBench(dut, rng, random_memories(rng))
+    bench.offers[1] = bench.new_request(1)
+    await bench.cycle_once(0.3, 0.5, 0.05)
+    assert len(bench.posted) == 1, "offer in the first cycle after reset not taken"
+    for _ in range(800):
+        await bench.cycle_once(0.3, 0.5, 0.05)
+    await bench.drain(2000)
+
+
+# ---------------------------------------------------------------------------
+# INIT ENGINE
+# ---------------------------------------------------------------------------
+async def check_init(dut, ready_cycle):
+    done = 0
+    for cycle in range(MAX_DEPTH_SMALL + 20):
+        await FallingEdge(dut.clk)
+        dut.update_fabric_ready.value = int(cycle >= ready_cycle)
+        walking = cycle < MAX_DEPTH_SMALL
+        init = INIT_BUS.unpack(int(dut.fabric_ram_init.value))
+        assert init == dict(active=int(walking), addr=cycle if walking else MAX_DEPTH_SMALL
+                            & 0xFFFFFF), (cycle, init)
+        assert int(dut.fabric_csr_init_progress.value) == min(cycle, MAX_DEPTH_SMALL)
+        assert int(dut.fabric_init_done.value) == done, cycle
+        # done follows the end of the walk and the allocators' ready flag
+        if not walking and cycle >= ready_cycle:
+            done = 1
+    assert done
+
+
+@cocotb.test()
+async def init_engine_walk(dut):
+    """Every address of the deepest memory, then done once the allocators are ready."""
+    await reset(dut, ready=0)
+    await check_init(dut, ready_cycle=MAX_DEPTH_SMALL + 7)
+
+
+@cocotb.test()
+async def init_engine_ready_early(dut):
+    await reset(dut, ready=0)
+    await check_init(dut, ready_cycle=5)
+
+
+@cocotb.test()
+async def init_engine_reset_mid_walk(dut):
+    """A reset in the middle of the walk starts it again from address 0."""
+    await reset(dut, ready=1)
+    for _ in range(700):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await Timer(100, unit="ps")
+    assert INIT_BUS.unpack(int(dut.fabric_ram_init.value)) == dict(active=1, addr=0)
+    assert int(dut.fabric_init_done.value) == 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await check_init(dut, ready_cycle=0)
+
+
+# ---------------------------------------------------------------------------
+# ERROR LOG
+# ---------------------------------------------------------------------------
+class ErrorLogModel:
+    DEPTH = 16
+
+    def __init__(self):
+        self.queues = {1: [], 0: []}  # uncorr flag -> list of entries
+        self.overflow = {1: 0, 0: 0}
+        self.counters = {1: 0, 0: 0}
+        self.pipe = []  # events of the previous cycle
+        self.irq = {1: 0, 0: 0}
+        self.irq_overflow = 0
+
+    @staticmethod
+    def entry_word(entry):
+        return (entry["mem"] | entry["addr"] << 6 | entry["syndrome"] << 30
+                | entry["uncorr"] << 46 | entry["source"] << 47 | entry["repeat"] << 49)
+
+    def head(self):
+        if self.queues[1]:
+            return self.entry_word(self.queues[1][0])
+        if self.queues[0]:
+            return self.entry_word(self.queues[0][0])
+        return 0
+
+    def status(self):
+        return (len(self.queues[1]) | len(self.queues[0]) << 8 | self.overflow[1] << 16
+                | self.overflow[0] << 17)
+
+    def edge(self, events, pop, clear):
+        """Clock edge: events are this cycle's port inputs, pop and clear this cycle's CSR
+        strobes. Events reach the queues one edge later."""
+        picked = self.pipe
+        self.pipe = events
+        pop_uncorr = pop and bool(self.queues[1])
+        pop_corr = pop and not self.queues[1] and bool(self.queues[0])
+        overflow_pulse = 0
+        for kind, popped in ((1, pop_uncorr), (0, pop_corr)):
+            of_kind = [event for event in picked if event["uncorr"] == kind]
+            self.counters[kind] = min(self.counters[kind] + len(of_kind), 0xFFFFFFFF)
+            self.irq[kind] = int(bool(of_kind))
+            queue = self.queues[kind]
+            lost = len(of_kind) > 1
+            event = of_kind[0] if of_kind else None
+            drop = False
+            if clear:
+                queue.clear()
+                if event:
+                    queue.append(dict(event, repeat=1))
+                self.overflow[kind] = int(lost)
+            else:
+                merge = (event is not None and queue and not (popped and len(queue) == 1)
+                         and queue[-1]["mem"] == event["mem"]
+                         and queue[-1]["addr"] == event["addr"])
+                full = len(queue) == self.DEPTH
+                if popped:
+                    queue.pop(0)
+                if merge:
+                    queue[-1]["repeat"] = min(queue[-1]["repeat"] + 1, 0x7FFF)
+                elif event is not None:
+                    if full and not popped:
+                        drop = True
+                    else:
+                        queue.append(dict(event, repeat=1))
+                if drop or lost:
+                    self.overflow[kind] = 1
+            overflow_pulse |= int(drop or lost)
+        self.irq_overflow = overflow_pulse
+
+
+async def errlog_cycle(dut, model, events, pop=0, clear=0):
+    """events: {port: event dict}. Checks the CSR view before the edge."""
+    await FallingEdge(dut.clk)
+    assert int(dut.fabric_csr_errlog_entry.value) == model.head()
+    assert int(dut.fabric_csr_errlog_status.value) == model.status(), (
+        hex(int(dut.fabric_csr_errlog_status.value)), hex(model.status()))
+    assert int(dut.fabric_csr_ecc_uncorrectable.value) == model.counters[1]
+    assert int(dut.fabric_csr_ecc_corrected.value) == model.counters[0]
+    assert int(dut.fabric_csr_irq_uncorrectable.value) == model.irq[1]
+    assert int(dut.fabric_csr_irq_corrected.value) == model.irq[0]
+    assert int(dut.fabric_csr_irq_overflow.value) == model.irq_overflow
+    flat = 0
+    for port, event in events.items():
+        flat |= ECC_EVENT.pack(valid=1, **event) << (port * ECC_EVENT.width)
+    dut.ram_fabric_ecc_flat.value = flat
+    dut.csr_fabric_errlog_pop.value = pop
+    dut.csr_fabric_errlog_clear.value = clear
+    model.edge([events[port] for port in sorted(events)], pop, clear)
+
+
+def event(mem, addr, uncorr=0, source=0, syndrome=0x21):
+    return dict(uncorr=uncorr, source=source, mem=mem, addr=addr, syndrome=syndrome)
+
+
+@cocotb.test()
+async def error_log_merge_and_overflow(dut):
+    """A hot corrected word folds into one entry, an uncorrectable one still gets in, a
+    full queue overflows, and clear empties both queues."""
+    await reset(dut)
+    model = ErrorLogModel()
+    for _ in range(3):
+        await errlog_cycle(dut, model, {})
+    for _ in range(100):
+        await errlog_cycle(dut, model, {3: event(3, 0x55)})
+    await errlog_cycle(dut, model, {3: event(3, 0x55), 9: event(9, 0x7, uncorr=1)})
+    for _ in range(3):
+        await errlog_cycle(dut, model, {})
+    assert len(model.queues[0]) == 1 and model.queues[0][0]["repeat"] == 101
+    assert len(model.queues[1]) == 1
+
+    # two events of one type in a cycle: both counted, the lower port logged
+    await errlog_cycle(dut, model, {2: event(2, 1), 6: event(6, 1), 4: event(4, 2, uncorr=1)})
+    for _ in range(3):
+        await errlog_cycle(dut, model, {})
+    assert model.overflow[0] == 1
+
+    # fill the uncorrectable queue past its depth
+    for index in range(20):
+        await errlog_cycle(dut, model, {index % 15: event(index % 15, 100 + index, uncorr=1)})
+    for _ in range(3):
+        await errlog_cycle(dut, model, {})
+    assert model.overflow[1] == 1 and len(model.queues[1]) == 16
+
+    # pop the uncorrectable entries first, then the corrected one
+    for _ in range(18):
+        await errlog_cycle(dut, model, {}, pop=1)
+    await errlog_cycle(dut, model, {5: event(5, 9)}, clear=1)
+    for _ in range(4):
+        await errlog_cycle(dut, model, {})
+    assert model.overflow == {1: 0, 0: 0}
+
+
+@cocotb.test()
+async def error_log_random(dut):
+    rng = random.Random(31)
+    await reset(dut)
+    model = ErrorLogModel()
+    for _ in range(4000):
+        events = {}
+        if rng.random() < 0.3:
+            for _ in range(rng.choice([1, 1, 1, 2, 3])):
+                port = rng.randrange(NUM_ECC_PORT)
+                events[port] = event(port, rng.randrange(4), uncorr=int(rng.random() < 0.3),
+                                     source=rng.randrange(3), syndrome=rng.getrandbits(9))
+        await errlog_cycle(dut, model, events, pop=int(rng.random() < 0.15),
+                           clear=int(rng.random() < 0.005))
+    assert model.counters[0] > 500 and model.counters[1] > 200
+
+    # reset with entries logged and events in flight empties the log and the counters
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.ram_fabric_ecc_flat.value = 0
+    dut.csr_fabric_errlog_pop.value = 0
+    dut.csr_fabric_errlog_clear.value = 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    model = ErrorLogModel()
+    for _ in range(1000):
+        events = {}
+        if rng.random() < 0.3:
+            port = rng.randrange(NUM_ECC_PORT)
+            events[port] = event(port, rng.randrange(4), uncorr=int(rng.random() < 0.3))
+        await errlog_cycle(dut, model, events, pop=int(rng.random() < 0.15))
+
+
+TESTCASES = ["arbiter_ordering", "arbiter_upstream_after_downstream", "arbiter_seq_wrap",
+             "arbiter_reset_mid_traffic", "init_engine_walk", "init_engine_ready_early",
+             "init_engine_reset_mid_walk", "error_log_merge_and_overflow", "error_log_random"]
+
+
+@pytest.mark.parametrize("testcase", TESTCASES)
+def test_fabric(testcase):
+    sources = (package() + filelist("common") + filelist("fabric") + filelist("sva_common")
+               + filelist("sva_fabric") + [REPO / "dv/unit/fabric/tb_fabric.sv"])
+    run_unit("fabric", "tb_fabric", sources, "test_fabric", REPO / "dv/unit/fabric",
+             seed=8, defines={"UARU_SIZE_SMALL": 1}, testcase=testcase)

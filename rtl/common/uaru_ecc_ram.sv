@@ -1,0 +1,246 @@
+// SECDED table memory with a lookup read port and ordered maintenance access.
+module uaru_ecc_ram #(
+    parameter uaru_pkg::mem_id_e MemId = uaru_pkg::MEM_NEXT_HOP,
+    parameter int unsigned Depth = 1024,
+    parameter int unsigned DataW = 32,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input uaru_pkg::slot_t slot_s0,  // slot at the access stage
+    input logic lookup_ram_rd_en_s0,  // only with slot_s0 a key
+    input logic [AddrW-1:0] lookup_ram_addr_s0,
+    output logic [DataW-1:0] ram_lookup_data_s2,  // corrected, registered
+    output logic ram_lookup_err_s2,  // uncorrectable
+    input uaru_pkg::maint_head_t fabric_ram_head,
+    output uaru_pkg::maint_done_t ram_fabric_done,  // zero unless performed this cycle
+    output uaru_pkg::maint_rsp_t ram_fabric_rsp,  // zero unless valid
+    input uaru_pkg::init_bus_t fabric_ram_init,  // write a zero codeword at addr while active
+    output uaru_pkg::ecc_event_t ram_fabric_ecc  // corrected/uncorrectable on any read
+);
+
+  import uaru_pkg::*;
+
+  localparam int unsigned CheckW = ecc_check_bits(DataW);
+  localparam int unsigned CodeW = CheckW + DataW;
+
+  if (DataW > MaintDataW || CheckW > MaintCheckW || AddrW > MaintAddrW) begin : gen_bad_size
+    $error("uaru_ecc_ram word or address wider than the maintenance bus");
+  end
+
+  // PERFORM RULE
+  // The commit flag and the bus bits above this word are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  maint_req_t head_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       head_mine_s0;
+  logic       slot_bubble_s0;
+  logic       slot_new_enough_s0;
+  logic       maint_hit_s0;
+  logic       maint_in_range_s0;
+  logic       maint_write_s0;
+  logic       maint_read_s0;
+  logic       init_write_s0;
+  logic       lookup_read_s0;
+  logic       ram_read_s0;
+
+  assign head_req = fabric_ram_head.req;
+
+  assign head_mine_s0 = fabric_ram_head.valid && (head_req.mem == MemId) && !fabric_ram_init.active;
+  assign slot_bubble_s0 = slot_is_bubble(slot_s0);
+  assign slot_new_enough_s0 = seq_ge(slot_s0.seq, fabric_ram_head.min_seq);
+  assign maint_hit_s0 = head_mine_s0 && slot_bubble_s0 && slot_new_enough_s0;
+
+  // An out-of-range access is performed without touching the array, so the
+  // queue never waits on it. A read of it returns zero.
+  assign maint_in_range_s0 = (head_req.addr < MaintAddrW'(Depth));
+  assign maint_write_s0 = maint_hit_s0 && head_req.write && maint_in_range_s0;
+  assign maint_read_s0 = maint_hit_s0 && !head_req.write;
+  assign init_write_s0 = fabric_ram_init.active && (fabric_ram_init.addr < MaintAddrW'(Depth));
+  assign lookup_read_s0 = lookup_ram_rd_en_s0 && !maint_hit_s0 && !fabric_ram_init.active;
+  assign ram_read_s0 = lookup_read_s0 || (maint_read_s0 && maint_in_range_s0);
+
+  always_comb begin
+    ram_fabric_done = '0;
+    if (maint_hit_s0) begin
+      ram_fabric_done.valid   = 1'b1;
+      ram_fabric_done.seq     = slot_s0.seq;
+      ram_fabric_done.key_num = slot_s0.key_num;
+    end
+  end
+
+  // WRITE CODEWORD
+  logic [ DataW-1:0] write_data;
+  logic [CheckW-1:0] write_check_encoded;
+  logic [CheckW-1:0] write_check;
+
+  assign write_data = head_req.wdata[DataW-1:0];
+
+  uaru_secded_enc #(
+      .DataW(DataW)
+  ) u_enc (
+      .data (write_data),
+      .check(write_check_encoded)
+  );
+
+  assign write_check = head_req.raw ? head_req.wcheck[CheckW-1:0] : write_check_encoded;
+
+  // ARRAY PORT
+  logic             ram_en;
+  logic             ram_we;
+  logic [AddrW-1:0] ram_addr;
+  logic [CodeW-1:0] ram_wdata;
+  logic [CodeW-1:0] ram_rdata_s1;
+
+  assign ram_en = init_write_s0 || maint_write_s0 || ram_read_s0;
+  assign ram_we = init_write_s0 || maint_write_s0;
+
+  always_comb begin
+    if (fabric_ram_init.active) begin
+      ram_addr  = AddrW'(fabric_ram_init.addr);
+      ram_wdata = '0;
+    end else if (maint_hit_s0) begin
+      ram_addr  = AddrW'(head_req.addr);
+      ram_wdata = {write_check, write_data};
+    end else begin
+      ram_addr  = lookup_ram_addr_s0;
+      ram_wdata = {write_check, write_data};
+    end
+  end
+
+  uaru_sram_1p #(
+      .Depth(Depth),
+      .Width(CodeW)
+  ) u_sram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata_s1)
+  );
+
+  // STAGE 1 CONTROL
+  logic                        lookup_read_s1;
+  logic                        maint_read_s1;
+  logic                        maint_in_range_s1;
+  logic                        maint_raw_s1;
+  requester_e                  maint_requester_s1;
+  logic       [MaintAddrW-1:0] read_addr_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_read_s1 <= 1'b0;
+      maint_read_s1  <= 1'b0;
+    end else if (lookup_read_s0 || maint_read_s0 || lookup_read_s1 || maint_read_s1) begin
+      lookup_read_s1 <= lookup_read_s0;
+      maint_read_s1  <= maint_read_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (maint_read_s0) begin
+      maint_in_range_s1  <= maint_in_range_s0;
+      maint_raw_s1       <= head_req.raw;
+      maint_requester_s1 <= head_req.requester;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_read_s0 || maint_read_s0) begin
+      read_addr_s1 <= maint_read_s0 ? head_req.addr : MaintAddrW'(lookup_ram_addr_s0);
+    end
+  end
+
+  // DECODE
+  logic [ DataW-1:0] stored_data_s1;
+  logic [CheckW-1:0] stored_check_s1;
+  logic [ DataW-1:0] corrected_data_s1;
+  logic [CheckW-1:0] syndrome_s1;
+  logic              err_corr_s1;
+  logic              err_uncorr_s1;
+
+  // An out-of-range maintenance read sees an all-zero word
+  assign {stored_check_s1, stored_data_s1} =
+      (maint_read_s1 && !maint_in_range_s1) ? '0 : ram_rdata_s1;
+
+  uaru_secded_dec #(
+      .DataW(DataW)
+  ) u_dec (
+      .data          (stored_data_s1),
+      .check         (stored_check_s1),
+      .data_corrected(corrected_data_s1),
+      .syndrome      (syndrome_s1),
+      .corrected     (err_corr_s1),
+      .uncorrectable (err_uncorr_s1)
+  );
+
+  // LOOKUP RESULT
+  always_ff @(posedge clk) begin
+    if (lookup_read_s1) ram_lookup_data_s2 <= corrected_data_s1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_lookup_err_s2 <= 1'b0;
+    end else if (lookup_read_s1 || ram_lookup_err_s2) begin
+      ram_lookup_err_s2 <= lookup_read_s1 && err_uncorr_s1;
+    end
+  end
+
+  // MAINTENANCE RESPONSE
+  maint_rsp_t rsp_s1;
+
+  always_comb begin
+    rsp_s1 = '0;
+    if (maint_read_s1) begin
+      rsp_s1.valid      = 1'b1;
+      rsp_s1.requester  = maint_requester_s1;
+      rsp_s1.mem        = MemId;
+      rsp_s1.addr       = read_addr_s1;
+      rsp_s1.err_corr   = err_corr_s1;
+      rsp_s1.err_uncorr = err_uncorr_s1;
+      rsp_s1.syndrome   = MaintCheckW'(syndrome_s1);
+      rsp_s1.rcheck     = MaintCheckW'(stored_check_s1);
+      rsp_s1.rdata      = MaintDataW'(maint_raw_s1 ? stored_data_s1 : corrected_data_s1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_fabric_rsp <= '0;
+    end else if (maint_read_s1 || ram_fabric_rsp.valid) begin
+      ram_fabric_rsp <= rsp_s1;
+    end
+  end
+
+  // ECC EVENT
+  ecc_event_t ecc_s1;
+
+  always_comb begin
+    ecc_s1 = '0;
+    if ((lookup_read_s1 || maint_read_s1) && (err_corr_s1 || err_uncorr_s1)) begin
+      ecc_s1.valid    = 1'b1;
+      ecc_s1.uncorr   = err_uncorr_s1;
+      ecc_s1.mem      = MemId;
+      ecc_s1.addr     = read_addr_s1;
+      ecc_s1.syndrome = MaintCheckW'(syndrome_s1);
+      if (lookup_read_s1) begin
+        ecc_s1.source = ECC_SRC_LOOKUP;
+      end else if (maint_requester_s1 == REQ_SCRUB) begin
+        ecc_s1.source = ECC_SRC_SCRUB;
+      end else begin
+        ecc_s1.source = ECC_SRC_MAINT;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_fabric_ecc <= '0;
+    end else if (ecc_s1.valid || ram_fabric_ecc.valid) begin
+      ram_fabric_ecc <= ecc_s1;
+    end
+  end
+
+endmodule

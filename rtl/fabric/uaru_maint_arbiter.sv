@@ -1,0 +1,163 @@
+// Ordered queue of maintenance accesses shared by every table memory.
+module uaru_maint_arbiter
+  import uaru_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // requesters
+    input  logic        [NumRequester-1:0] req_fabric_valid,
+    input  maint_req_t                     req_fabric_req           [NumRequester],
+    output logic        [NumRequester-1:0] fabric_req_ready,
+    output maint_perf_t                    fabric_req_perf,
+    output maint_rsp_t                     fabric_req_rsp,
+    output logic        [  BubbleSeqW-1:0] fabric_req_retired_seq,
+    output logic                           fabric_intake_queue_busy,
+    // memories
+    output maint_head_t                    fabric_ram_head,
+    input  maint_done_t                    ram_fabric_done,
+    input  maint_rsp_t                     ram_fabric_rsp,
+    // pipeline taps
+    input  slot_t                          intake_fabric_slot_s1,
+    input  slot_t                          output_fabric_slot_retire
+);
+
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+
+  // POSTING
+  // Fixed priority, lowest requester index first
+  logic       [NumRequester-1:0] grant;
+  logic                          post_valid;
+  maint_req_t                    post_req;
+  logic                          queue_full;
+  logic                          queue_empty;
+
+  always_comb begin
+    grant = '0;
+    post_req = '0;
+    for (int unsigned i = 0; i < NumRequester; i++) begin
+      if (req_fabric_valid[i] && (grant == '0)) begin
+        grant[i] = 1'b1;
+        post_req = req_fabric_req[i];
+      end
+    end
+  end
+
+  assign post_valid = (grant != '0) && !queue_full;
+  assign fabric_req_ready = queue_full ? '0 : grant;
+
+  // HEAD PERFORMED
+  logic                        head_valid;
+  maint_req_t                  head_req;
+  logic       [BubbleSeqW-1:0] min_seq;
+  logic                        barrier_done;
+  logic                        head_performed;
+  logic       [BubbleSeqW-1:0] done_seq;
+  logic       [   KeyNumW-1:0] done_key_num;
+
+  // Memories report through ram_fabric_done. A barrier is performed here, by
+  // the first eligible bubble at stage 1.
+  assign barrier_done = head_valid && (head_req.mem == MEM_BARRIER) && slot_is_bubble(
+      intake_fabric_slot_s1
+  ) && seq_ge(
+      intake_fabric_slot_s1.seq, min_seq
+  );
+  assign head_performed = ram_fabric_done.valid || barrier_done;
+  assign done_seq = barrier_done ? intake_fabric_slot_s1.seq : ram_fabric_done.seq;
+  assign done_key_num = barrier_done ? intake_fabric_slot_s1.key_num : ram_fabric_done.key_num;
+
+  // QUEUE
+  logic                         head_free;
+  logic                         head_load;
+  logic                         queue_push;
+  logic                         queue_pop;
+  maint_req_t                   queue_head;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [QueueCountW-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // An access posted to an empty queue goes straight to the head register
+  assign head_free  = !head_valid || head_performed;
+  assign queue_push = post_valid && !(head_free && queue_empty);
+  assign queue_pop  = head_free && !queue_empty;
+  assign head_load  = head_free && (post_valid || !queue_empty);
+
+  uaru_fifo #(
+      .Depth (QueueDepth),
+      .data_t(maint_req_t)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (queue_push),
+      .push_data(post_req),
+      .pop      (queue_pop),
+      .pop_data (queue_head),
+      .full     (queue_full),
+      .empty    (queue_empty),
+      .count    (queue_count)
+  );
+
+  // HEAD REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else if (head_load || head_performed) begin
+      head_valid <= head_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) head_req <= queue_empty ? post_req : queue_head;
+  end
+
+  // The next access may use the bubble that performed this one, never an older
+  // one. Otherwise min_seq follows the retired bubble, which every bubble still
+  // at a memory stage is newer than, so the 16-bit compare never wraps.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_seq <= '0;
+    end else if (head_performed) begin
+      min_seq <= done_seq;
+    end else if (seq_ge(fabric_req_retired_seq, min_seq)) begin
+      min_seq <= fabric_req_retired_seq;
+    end
+  end
+
+  assign fabric_ram_head.valid = head_valid;
+  assign fabric_ram_head.min_seq = min_seq;
+  assign fabric_ram_head.req = head_req;
+
+  assign fabric_intake_queue_busy = head_valid || !queue_empty;
+
+  // PERFORMED ACCESS REPORT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fabric_req_perf <= '0;
+    end else if (head_performed || fabric_req_perf.valid) begin
+      fabric_req_perf <= '0;
+      if (head_performed) begin
+        fabric_req_perf.valid     <= 1'b1;
+        fabric_req_perf.requester <= head_req.requester;
+        fabric_req_perf.write     <= head_req.write;
+        fabric_req_perf.commit    <= head_req.commit;
+        fabric_req_perf.seq       <= done_seq;
+        fabric_req_perf.key_num   <= done_key_num;
+      end
+    end
+  end
+
+  // Responses are already registered in the memories
+  assign fabric_req_rsp = ram_fabric_rsp;
+
+  // RETIRED BUBBLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fabric_req_retired_seq <= '0;
+    end else if (slot_is_bubble(output_fabric_slot_retire)) begin
+      fabric_req_retired_seq <= output_fabric_slot_retire.seq;
+    end
+  end
+
+endmodule

@@ -1,0 +1,77 @@
+// Assertions for the SECDED table memory.
+/* verilator lint_off SYNCASYNCNET */
+module uaru_ecc_ram_sva
+  import uaru_pkg::*;
+#(
+    parameter int unsigned Depth = 1024,
+    localparam int unsigned RamAddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    // A checker watches only some fields of the buses it is given
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                       clk,
+    input logic                       rst_n,
+    input slot_t                      slot_s0,
+    input logic                       lookup_ram_rd_en_s0,
+    input logic        [RamAddrW-1:0] lookup_ram_addr_s0,
+    input maint_head_t                fabric_ram_head,
+    input maint_done_t                ram_fabric_done,
+    input maint_rsp_t                 ram_fabric_rsp,
+    input init_bus_t                  fabric_ram_init,
+    input ecc_event_t                 ram_fabric_ecc,
+    input logic                       maint_hit_s0
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // LOOKUP PORT
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_ram_rd_en_s0 |-> slot_s0.valid && slot_s0.key);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_ram_rd_en_s0 |-> {1'b0, lookup_ram_addr_s0} < (RamAddrW + 1)'(Depth));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(lookup_ram_rd_en_s0 && maint_hit_s0));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(lookup_ram_rd_en_s0 && fabric_ram_init.active));
+
+  // MAINTENANCE PORT
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ram_fabric_done.valid |-> fabric_ram_head.valid && slot_is_bubble(
+      slot_s0
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ram_fabric_done.valid |-> ram_fabric_done == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ram_fabric_rsp.valid |-> ram_fabric_rsp == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ram_fabric_ecc.valid |-> ram_fabric_ecc == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    maint_hit_s0 && !fabric_ram_head.req.write |-> ##2 ram_fabric_rsp.valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ram_fabric_rsp.valid |-> $past(
+      maint_hit_s0, 2
+  ) && !$past(
+      fabric_ram_head.req.write, 2
+  ));
+
+endmodule
+
+bind uaru_ecc_ram uaru_ecc_ram_sva #(
+    .Depth(Depth)
+) u_uaru_ecc_ram_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .slot_s0            (slot_s0),
+    .lookup_ram_rd_en_s0(lookup_ram_rd_en_s0),
+    .lookup_ram_addr_s0 (lookup_ram_addr_s0),
+    .fabric_ram_head    (fabric_ram_head),
+    .ram_fabric_done    (ram_fabric_done),
+    .ram_fabric_rsp     (ram_fabric_rsp),
+    .fabric_ram_init    (fabric_ram_init),
+    .ram_fabric_ecc     (ram_fabric_ecc),
+    .maint_hit_s0       (maint_hit_s0)
+);

@@ -1,0 +1,110 @@
+// Assertions for the maintenance arbiter.
+/* verilator lint_off SYNCASYNCNET */
+module uaru_maint_arbiter_sva
+  import uaru_pkg::*;
+(
+    // A checker watches only some fields of the buses it is given
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic        [NumRequester-1:0] req_fabric_valid,
+    input maint_req_t                     req_fabric_req  [NumRequester],
+    input logic        [NumRequester-1:0] fabric_req_ready,
+    input maint_head_t                    fabric_ram_head,
+    input maint_done_t                    ram_fabric_done,
+    input logic                           barrier_done,
+    input logic                           head_performed,
+    input logic        [  BubbleSeqW-1:0] done_seq,
+    input logic                           post_valid,
+    input logic        [             2:0] queue_count
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Checker state: last performed bubble and the running balance of accesses
+  logic                         performed_any;
+  logic        [BubbleSeqW-1:0] last_seq;
+  int unsigned                  posted_total;
+  int unsigned                  performed_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      performed_any   <= 1'b0;
+      last_seq        <= '0;
+      posted_total    <= 0;
+      performed_total <= 0;
+    end else begin
+      if (head_performed) begin
+        performed_any <= 1'b1;
+        last_seq      <= done_seq;
+      end
+      posted_total    <= posted_total + 32'(post_valid);
+      performed_total <= performed_total + 32'(head_performed);
+    end
+  end
+
+  // PERFORM RULE
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ram_fabric_done.valid |-> fabric_ram_head.valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ram_fabric_done.valid |-> fabric_ram_head.req.mem != MEM_BARRIER);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_fabric_done.valid && barrier_done));
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_performed |-> seq_ge(
+      done_seq, fabric_ram_head.min_seq
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_performed && performed_any |-> seq_ge(
+      done_seq, last_seq
+  ));
+
+  // Each posted access is performed once: posted minus performed is what waits
+  assert property (@(posedge clk) disable iff (!rst_n)
+    posted_total - performed_total == 32'(queue_count) + 32'(fabric_ram_head.valid));
+
+  assert property (@(posedge clk) disable iff (!rst_n) fabric_ram_head.valid |-> mem_is_built(
+      fabric_ram_head.req.mem
+  ) || fabric_ram_head.req.mem == MEM_BARRIER);
+
+  // REQUESTER HANDSHAKE
+  // An offer that was not taken stays, unchanged, until it is
+  for (genvar i = 0; i < NumRequester; i++) begin : gen_requester
+    logic       offer_waiting;
+    maint_req_t offer;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offer_waiting <= 1'b0;
+        offer         <= '0;
+      end else begin
+        offer_waiting <= req_fabric_valid[i] && !fabric_req_ready[i];
+        offer         <= req_fabric_req[i];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offer_waiting |-> req_fabric_valid[i] && (req_fabric_req[i] == offer));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fabric_req_ready[i] |-> req_fabric_valid[i]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fabric_req_ready));
+
+endmodule
+
+bind uaru_maint_arbiter uaru_maint_arbiter_sva u_uaru_maint_arbiter_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .req_fabric_valid(req_fabric_valid),
+    .req_fabric_req  (req_fabric_req),
+    .fabric_req_ready(fabric_req_ready),
+    .fabric_ram_head (fabric_ram_head),
+    .ram_fabric_done (ram_fabric_done),
+    .barrier_done    (barrier_done),
+    .head_performed  (head_performed),
+    .done_seq        (done_seq),
+    .post_valid      (post_valid),
+    .queue_count     (queue_count)
+);
