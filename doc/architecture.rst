@@ -250,6 +250,12 @@ reclaim queue tagged with the sequence number of the committing bubble, and it r
 allocator only after that bubble has passed stage 50. A full reclaim queue holds the engine off and
 never drops a block.
 
+A released block waits at the head of the reclaim queue only while the engine returns the blocks of
+an aborted command (at most 11) or while one allocation is in progress, which is under 64 cycles and
+is asserted, so sequence numbers in the queue never drift far enough apart to wrap. An insert or
+delete that finds no free block retries once after the reclaim queue has emptied, so OUT_OF_MEMORY
+means that memory is short with no block still waiting for its grace period.
+
 Each allocator keeps a delete reserve of one free block of every order. Inserts never take it, so a
 delete always finds the one new block it needs, even in a full bank. The block that the delete frees
 refills the reserve after its grace period. ALLOC_FREE leaves the reserve out.

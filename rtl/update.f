@@ -1,0 +1,7 @@
+rtl/update/uaru_route_pkg.sv
+rtl/update/uaru_buddy_alloc.sv
+rtl/update/uaru_reclaim_queue.sv
+rtl/update/uaru_route_walk.sv
+rtl/update/uaru_route_copy.sv
+rtl/update/uaru_route_control.sv
+rtl/update/uaru_route_engine.sv
