@@ -28,7 +28,8 @@ module uaru_secded_dec
 
   // SYNDROME
   for (genvar j = 0; j < HammingW; j++) begin : gen_hamming
-    assign syndrome[j] = (^(data & hamming_mask(j))) ^ check[j];
+    localparam logic [DataW-1:0] Mask = hamming_mask(j);
+    assign syndrome[j] = (^(data & Mask)) ^ check[j];
   end
 
   // The overall bit checks the whole received word, stored check bits included
@@ -42,9 +43,8 @@ module uaru_secded_dec
 
   // CORRECTION
   for (genvar i = 0; i < DataW; i++) begin : gen_correct
-    assign data_corrected[i] = data[i] ^ (parity_error && (position == HammingW'(data_position(
-        i
-    ))));
+    localparam logic [HammingW-1:0] Position = HammingW'(data_position(i));
+    assign data_corrected[i] = data[i] ^ (parity_error && (position == Position));
   end
 
   assign corrected     = parity_error && position_valid;

@@ -28,10 +28,12 @@ module uaru_secded_enc
 
   // HAMMING BITS
   for (genvar j = 0; j < HammingW; j++) begin : gen_hamming
-    assign check[j] = ^(data & hamming_mask(j));
+    localparam logic [DataW-1:0] Mask = hamming_mask(j);
+    assign check[j] = ^(data & Mask);
   end
 
   // OVERALL PARITY
-  assign check[HammingW] = ^(data & parity_mask());
+  localparam logic [DataW-1:0] ParityMask = parity_mask();
+  assign check[HammingW] = ^(data & ParityMask);
 
 endmodule

@@ -1,0 +1,515 @@
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from trie_model import (
+    ECC_EVENT,
+    INIT_BUS,
+    LOOKUP_KEY,
+    MAINT_DONE,
+    MAINT_HEAD,
+    MAINT_RSP,
+    MEM_ROUTE_RESULT,
+    MEM_TRIE_L1,
+    REQ_ROUTE,
+    ROUTE_OUT,
+    SRC_DEFAULT,
+    SRC_NONE,
+    SRC_TRIE,
+    build_trie,
+    lpm,
+    mem_stage,
+    mem_width,
+    random_result,
+    random_routes,
+    root_word,
+    address_under,
+    secded_check,
+    walk_image,
+)
+
+ROUTE_LATENCY = 36  # stage 40 output for a key presented at stage 4
+NUM_ROUTE_MEM = 12
+ECC_SRC_LOOKUP = 0
+INIT_WORDS = 512
+
+
+# ---------------------------------------------------------------------------
+# FABRIC AND INTAKE EMULATION
+# ---------------------------------------------------------------------------
+class Bench:
+    """Drives one slot per cycle at stage 4, plays the maintenance arbiter (ordered head,
+    pop on done, min_seq from the performing bubble) and checks every stage-40 record."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.queue = deque()
+        self.min_seq = 0
+        self.seq = 0
+        self.key_num = 0
+        self.cycle = 0
+        self.expected_out = {}
+        self.expected_rsp = {}
+        self.watch_ecc = {}
+        self.rsp_seen = 0
+        self.init_addr = None
+        self.checked_keys = 0
+        self.checked_hits = 0
+        self.coverage = Counter()
+        self.performed = []
+        self.ecc_seen = 0
+
+    def post(self, mem, addr, write, data=0, raw=False, check=0):
+        self.queue.append(
+            {
+                "requester": REQ_ROUTE,
+                "mem": mem,
+                "addr": addr,
+                "write": int(write),
+                "raw": int(raw),
+                "commit": 0,
+                "wcheck": check,
+                "wdata": data,
+            }
+        )
+
+    def reset_state(self):
+        self.queue.clear()
+        self.min_seq = 0
+        self.seq = 0
+        self.key_num = 0
+        self.expected_out.clear()
+        self.expected_rsp.clear()
+
+    async def step(self, kind="idle", key=None, expect=None, rst_n=1):
+        """One cycle. kind is idle, bubble or key; expect is the route result of a key."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = rst_n
+        slot = {"valid": 0, "key": 0, "seq": self.rng.getrandbits(16), "key_num": 0}
+        if kind == "bubble":
+            self.seq = (self.seq + 1) & 0xFFFF
+            slot = {"valid": 1, "key": 0, "seq": self.seq, "key_num": self.key_num}
+        elif kind == "key":
+            slot = {"valid": 1, "key": 1, "seq": self.seq, "key_num": self.key_num}
+            self.key_num += 1
+        record = dict(key or {}) if kind == "key" else self.random_fill()
+        record["slot"] = slot
+        dut.intake_route_key_s4.value = LOOKUP_KEY.pack(record)
+
+        head = {"valid": 0, "min_seq": self.min_seq}
+        if self.queue:
+            head = {"valid": 1, "min_seq": self.min_seq, "req": self.queue[0]}
+        dut.fabric_ram_head.value = MAINT_HEAD.pack(head)
+        init = {"active": 0, "addr": self.rng.getrandbits(24)}
+        if self.init_addr is not None:
+            init = {"active": 1, "addr": self.init_addr}
+        dut.fabric_ram_init.value = INIT_BUS.pack(init)
+
+        if rst_n and slot["valid"]:
+            out = {"slot": slot}
+            if kind == "key":
+                out.update(
+                    tag=record["tag"],
+                    family=record["family"],
+                    flow_hash=record["flow_hash"],
+                    pkt_len=record["pkt_len"],
+                    route_enable=record["route_enable"],
+                    expect=expect,
+                )
+            self.expected_out[self.cycle + ROUTE_LATENCY] = out
+
+        await ReadOnly()
+        self.check_done(head)
+        self.check_rsp()
+        self.check_out(rst_n)
+        self.check_ecc()
+        self.cycle += 1
+
+    def random_fill(self):
+        return {
+            "tag": self.rng.getrandbits(16),
+            "family": self.rng.getrandbits(1),
+            "vrf": self.rng.getrandbits(8),
+            "dst_addr": self.rng.getrandbits(128),
+            "flow_hash": self.rng.getrandbits(32),
+            "pkt_len": self.rng.getrandbits(16),
+            "route_enable": self.rng.getrandbits(1),
+        }
+
+    def check_done(self, head):
+        done = MAINT_DONE.unpack(self.dut.route_fabric_done.value)
+        if not done["valid"]:
+            return
+        assert head["valid"], f"cycle {self.cycle}: done without a head"
+        req = self.queue.popleft()
+        stage_slot_seq = done["seq"]
+        diff = (stage_slot_seq - self.min_seq) & 0xFFFF
+        assert diff < 0x8000, f"cycle {self.cycle}: performed in a bubble older than min_seq"
+        self.min_seq = stage_slot_seq
+        self.performed.append((done["key_num"], req))
+        if not req["write"]:
+            self.expected_rsp[self.cycle + 2] = req
+
+    def check_rsp(self):
+        rsp = MAINT_RSP.unpack(self.dut.route_fabric_rsp.value)
+        req = self.expected_rsp.pop(self.cycle, None)
+        if req is None:
+            assert rsp["valid"] == 0, f"cycle {self.cycle}: unexpected response"
+            return
+        assert rsp["valid"] == 1, f"cycle {self.cycle}: response missing"
+        assert (rsp["mem"], rsp["addr"], rsp["requester"]) == (
+            req["mem"],
+            req["addr"],
+            req["requester"],
+        )
+        want = req.get("expect_data")
+        assert rsp["rdata"] == want, f"cycle {self.cycle}: read {rsp['rdata']:#x} want {want:#x}"
+        assert rsp["err_corr"] == 0 and rsp["err_uncorr"] == 0
+        self.rsp_seen += 1
+
+    def check_out(self, rst_n):
+        out = ROUTE_OUT.unpack(self.dut.route_nexthop_out_s40.value)
+        want = self.expected_out.pop(self.cycle, None)
+        if want is None or not rst_n:
+            assert out["slot"]["valid"] == 0, f"cycle {self.cycle}: output slot with nothing sent"
+            return
+        assert out["slot"] == want["slot"], f"cycle {self.cycle}: slot {out['slot']} {want['slot']}"
+        if not want["slot"]["key"]:
+            return
+        for field in ("tag", "family", "flow_hash", "pkt_len", "route_enable"):
+            assert out[field] == want[field], f"cycle {self.cycle}: {field}"
+        if callable(want["expect"]):
+            want["expect"] = want["expect"](want["slot"]["key_num"])
+        error, hit, source, result, length = want["expect"]
+        got = (out["lookup_error"], out["hit"], out["source"], out["result"], out["match_len"])
+        assert got == (error, hit, source, result, length), (
+            f"cycle {self.cycle} key {want['slot']['key_num']}: got {got} want "
+            f"{(error, hit, source, result, length)}"
+        )
+        self.checked_keys += 1
+        self.checked_hits += hit
+        if not want["route_enable"]:
+            self.coverage["route disabled"] += 1
+        elif error:
+            self.coverage["lookup error"] += 1
+        else:
+            self.coverage[(want["family"], source, length)] += 1
+
+    def check_ecc(self):
+        for mem in range(NUM_ROUTE_MEM):
+            event = ECC_EVENT.unpack(self.dut.route_fabric_ecc[mem].value)
+            want = self.watch_ecc.get((self.cycle, mem))
+            if want is None:
+                assert event["valid"] == 0, f"cycle {self.cycle}: ECC event on port {mem}"
+                continue
+            assert event["valid"] == 1, f"cycle {self.cycle}: ECC event missing on port {mem}"
+            assert (event["mem"], event["addr"], event["uncorr"], event["source"]) == want
+            self.ecc_seen += 1
+
+    async def drain(self, limit=400):
+        """Bubbles until the queue is empty, then idles until the pipeline is empty."""
+        for _ in range(limit):
+            if not self.queue:
+                break
+            await self.step("bubble")
+        assert not self.queue, "maintenance queue did not drain"
+        for _ in range(ROUTE_LATENCY + 4):
+            await self.step("idle")
+
+
+# ---------------------------------------------------------------------------
+# STIMULUS
+# ---------------------------------------------------------------------------
+def make_routes(rng):
+    routes = {}
+    bases = {}
+    for family, vrf, count in ((0, 0, 160), (0, 3, 40), (1, 0, 120), (1, 9, 40)):
+        bases[(family, vrf)], routes[(family, vrf)] = random_routes(rng, family, vrf, count)
+    return routes, bases
+
+
+def random_key(rng, routes, bases):
+    family, vrf = rng.choice(list(routes) + [(0, 77), (1, 200)])
+    width = 32 if family == 0 else 128
+    table = routes.get((family, vrf), {})
+    choice = rng.random()
+    if table and choice < 0.6:
+        addr = address_under(rng, family, rng.choice(list(table)))
+    elif (family, vrf) in bases and choice < 0.85:
+        base = rng.choice(bases[(family, vrf)])
+        addr = base ^ (rng.getrandbits(width) >> rng.randint(1, width))
+    else:
+        addr = rng.getrandbits(width)
+    if family == 0:
+        addr |= rng.getrandbits(96) << 32  # ignored above bit 31
+    return {
+        "tag": rng.getrandbits(16),
+        "family": family,
+        "vrf": vrf,
+        "dst_addr": addr,
+        "flow_hash": rng.getrandbits(32),
+        "pkt_len": rng.getrandbits(16),
+        "route_enable": int(rng.random() < 0.95),
+    }
+
+
+def expectation(images, routes, key, bad=()):
+    """Expected (lookup_error, hit, source, result, match_len) and the words read."""
+    if not key["route_enable"]:
+        return (0, 0, SRC_NONE, 0, 0), []
+    family, vrf, addr = key["family"], key["vrf"], key["dst_addr"]
+    brute = lpm(routes, family, vrf, addr)
+    walked, reads = walk_image(images, family, vrf, addr)
+    assert walked == brute, f"trie builder disagrees with the route set: {walked} {brute}"
+    for index, word in enumerate(reads):
+        if word in bad:
+            return (1, 0, SRC_NONE, 0, 0), reads[: index + 1]
+    return (0,) + brute, reads
+
+
+async def start(dut, rng):
+    Clock(dut.clk, 10, unit="ns").start()
+    bench = Bench(dut, rng)
+    dut.rst_n.value = 0
+    dut.intake_route_key_s4.value = 0
+    dut.fabric_ram_head.value = 0
+    dut.fabric_ram_init.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+
+    # Zero the first words of every memory, as the init engine does
+    bench.init_addr = 0
+    await bench.step("idle")
+    for addr in range(INIT_WORDS):
+        bench.init_addr = addr
+        await bench.step("idle")
+    bench.init_addr = None
+    return bench
+
+
+async def load(bench, images):
+    writes = [
+        (mem, addr, data)
+        for mem, words in images.items()
+        for addr, data in sorted(words.items())
+    ]
+    writes.sort(key=lambda write: -mem_stage(write[0]))
+    for mem, addr, data in writes:
+        bench.post(mem, addr, True, data)
+    start_cycle = bench.cycle
+    await bench.drain(limit=4 * len(writes) + 100)
+    bench.dut._log.info(
+        "loaded %d words in %d cycles", len(writes), bench.cycle - start_cycle
+    )
+
+
+async def run_keys(bench, images, routes, bases, count, bad=()):
+    rng = bench.rng
+    for _ in range(count):
+        draw = rng.random()
+        if draw < 0.08:
+            await bench.step("bubble")
+        elif draw < 0.14:
+            await bench.step("idle")
+        else:
+            key = random_key(rng, routes, bases)
+            want, _ = expectation(images, routes, key, bad)
+            await bench.step("key", key, want)
+
+
+# ---------------------------------------------------------------------------
+# TESTS
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def lookups_match_brute_force(dut):
+    """Random IPv4 and IPv6 route sets loaded by maintenance writes, then keys, bubbles and
+    idle cycles checked at stage 40 against a brute-force longest match."""
+    rng = random.Random(4242)
+    bench = await start(dut, rng)
+    routes, bases = make_routes(rng)
+    images = build_trie(routes, rng)
+    await load(bench, images)
+
+    # Read back a root word and a result word while keys flow
+    for mem in (MEM_TRIE_L1, MEM_ROUTE_RESULT):
+        addr = rng.choice(sorted(images[mem]))
+        bench.post(mem, addr, False)
+        bench.queue[-1]["expect_data"] = images[mem][addr]
+
+    await run_keys(bench, images, routes, bases, 3000)
+    await bench.drain()
+    dut._log.info("%d keys checked, %d hits", bench.checked_keys, bench.checked_hits)
+    assert bench.checked_keys > 2000
+    assert bench.checked_hits > bench.checked_keys // 3
+    coverage = bench.coverage
+    assert coverage["route disabled"] > 0
+    for family in (0, 1):
+        assert coverage[(family, SRC_NONE, 0)] > 0, f"family {family} never missed"
+        assert coverage[(family, SRC_DEFAULT, 0)] > 0, f"family {family} never took /0"
+    assert coverage[(0, SRC_TRIE, 31)] > 0, "no IPv4 /31 match"
+    assert any(coverage[(1, SRC_TRIE, length)] for length in range(61, 65)), "level 11 unused"
+    assert any(coverage[(0, SRC_TRIE, length)] for length in range(1, 7)), "no root match"
+    assert bench.rsp_seen == 2
+
+
+@cocotb.test()
+async def planted_errors(dut):
+    """An uncorrectable node word gives lookup_error to every key that reads it, a corrected
+    result word gives the right route, and each read reports its ECC event."""
+    rng = random.Random(777)
+    bench = await start(dut, rng)
+    routes, bases = make_routes(rng)
+    images = build_trie(routes, rng)
+    await load(bench, images)
+
+    # Pick a level-3 node and a result word that many keys read
+    keys = [random_key(rng, routes, bases) for _ in range(2000)]
+    usage = {}
+    for key in keys:
+        if key["route_enable"]:
+            _, reads = walk_image(images, key["family"], key["vrf"], key["dst_addr"])
+            for word in reads:
+                usage[word] = usage.get(word, 0) + 1
+    node = max((word for word in usage if word[0] == 2), key=lambda word: usage[word])
+    result = max(
+        (word for word in usage if word[0] == MEM_ROUTE_RESULT), key=lambda word: usage[word]
+    )
+    node_data = images[node[0]][node[1]]
+    result_data = images[result[0]][result[1]]
+    width = mem_width(node[0])
+    bench.post(
+        node[0],
+        node[1],
+        True,
+        node_data ^ (1 << 3) ^ (1 << (width - 5)),
+        raw=True,
+        check=secded_check(node_data, width),
+    )
+    bench.post(
+        result[0],
+        result[1],
+        True,
+        result_data ^ (1 << 5),
+        raw=True,
+        check=secded_check(result_data, mem_width(result[0])),
+    )
+    await bench.drain()
+
+    # Expected events for every read of the two words
+    bench.watch_ecc = {}
+    errors = 0
+    for key in keys:
+        want, reads = expectation(images, routes, key, bad={node})
+        for index, (mem, addr) in enumerate(reads):
+            if (mem, addr) in (node, result):
+                cycle = bench.cycle + mem_stage(mem) - 4 + 2
+                bench.watch_ecc[(cycle, mem)] = (mem, addr, int((mem, addr) == node), ECC_SRC_LOOKUP)
+        errors += want[0]
+        await bench.step("key", key, want)
+    await bench.drain()
+    dut._log.info("%d keys, %d lookup errors, %d ECC events", len(keys), errors, bench.ecc_seen)
+    assert errors > 0, "no key read the planted node"
+    assert bench.ecc_seen > errors, "no corrected event seen"
+
+    # Repair both words, then every key is clean again
+    bench.watch_ecc = {}
+    bench.post(node[0], node[1], True, node_data)
+    bench.post(result[0], result[1], True, result_data)
+    await bench.drain()
+    for key in keys[:500]:
+        want, _ = expectation(images, routes, key)
+        await bench.step("key", key, want)
+    await bench.drain()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset drops the records in flight, the tables survive it, and a key in the first
+    cycle after the reset is looked up correctly."""
+    rng = random.Random(99)
+    bench = await start(dut, rng)
+    routes, bases = make_routes(rng)
+    images = build_trie(routes, rng)
+    await load(bench, images)
+    await run_keys(bench, images, routes, bases, 200)
+
+    for _ in range(2):
+        await bench.step("idle", rst_n=0)
+    bench.reset_state()
+    checked = bench.checked_keys
+    key = random_key(rng, routes, bases)
+    key["route_enable"] = 1
+    want, _ = expectation(images, routes, key)
+    await bench.step("key", key, want)
+    await run_keys(bench, images, routes, bases, 300)
+    await bench.drain()
+    assert bench.checked_keys - checked > 150
+
+
+@cocotb.test()
+async def updates_in_key_order(dut):
+    """Result words and /0 routes rewritten under traffic: a key sees a write exactly when
+    the bubble that performed it was accepted before the key."""
+    rng = random.Random(31337)
+    bench = await start(dut, rng)
+    routes, bases = make_routes(rng)
+    images = build_trie(routes, rng)
+    await load(bench, images)
+    bench.performed.clear()
+
+    def expect_at(key):
+        def resolve(key_num):
+            view = {mem: dict(words) for mem, words in images.items()}
+            for done_key_num, req in bench.performed:
+                if req["write"] and done_key_num <= key_num:
+                    view[req["mem"]][req["addr"]] = req["wdata"]
+            if not key["route_enable"]:
+                return (0, 0, SRC_NONE, 0, 0)
+            walked, _ = walk_image(view, key["family"], key["vrf"], key["dst_addr"])
+            return (0,) + walked
+
+        return resolve
+
+    # Writes only change results, so every walk keeps its shape
+    roots = sorted(images[MEM_TRIE_L1])
+    results = sorted(images[MEM_ROUTE_RESULT])
+    latest = {mem: dict(words) for mem, words in images.items()}
+    posted = 0
+    for cycle in range(2400):
+        if cycle % 30 == 0:
+            if rng.random() < 0.3:
+                addr = rng.choice(roots)
+                node = latest[MEM_TRIE_L1][addr] & ((1 << 224) - 1)
+                data = root_word(rng.randrange(2), random_result(rng), node)
+                mem = MEM_TRIE_L1
+            else:
+                addr = rng.choice(results)
+                data = sum(random_result(rng) << (18 * lane) for lane in range(4))
+                mem = MEM_ROUTE_RESULT
+            latest[mem][addr] = data
+            bench.post(mem, addr, True, data)
+            posted += 1
+        if cycle % 8 == 7:
+            await bench.step("bubble")
+        else:
+            key = random_key(rng, routes, bases)
+            await bench.step("key", key, expect_at(key))
+    await bench.drain()
+    writes = [req for _, req in bench.performed if req["write"]]
+    dut._log.info("%d writes performed, %d keys checked", len(writes), bench.checked_keys)
+    assert len(writes) == posted
+    assert bench.checked_keys > 1500
+
+
+# ---------------------------------------------------------------------------
+# PYTEST ENTRY
+# ---------------------------------------------------------------------------
+def test_route_lookup():
+    from trie_runner import run
+
+    run(toplevel="uaru_route_lookup", test_module="test_route_lookup", build_name="route_lookup")

@@ -1,0 +1,163 @@
+// Route lookup: root table, trie levels 2 to 11 and the route result memory.
+module uaru_route_lookup
+  import uaru_pkg::*;
+  import uaru_trie_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  lookup_key_t intake_route_key_s4,
+    input  maint_head_t fabric_ram_head,
+    input  init_bus_t   fabric_ram_init,
+    output maint_done_t route_fabric_done,
+    output maint_rsp_t  route_fabric_rsp,
+    output ecc_event_t  route_fabric_ecc     [NumTrieLevel+1],
+    output route_out_t  route_nexthop_out_s40
+);
+
+  localparam int unsigned NumRouteMem = NumTrieLevel + 1;
+  localparam int unsigned ResultMem = NumTrieLevel;  // port index of the result memory
+  localparam int unsigned RootAddrW = $clog2(TrieRootDepth);
+  localparam int unsigned ResultAddrW = (ResultDepth > 1) ? $clog2(ResultDepth) : 1;
+
+  maint_done_t                 ram_route_done    [     NumRouteMem];
+  maint_rsp_t                  ram_route_rsp     [     NumRouteMem];
+
+  // Input walk of each level, then the walk leaving the last level
+  trie_walk_t                  level_walk        [2:NumTrieLevel+1];
+
+  // ---------------------------------------------------------------------------
+  // ROOT TABLE
+  // ---------------------------------------------------------------------------
+  logic                        root_ram_rd_en_s4;
+  logic        [RootAddrW-1:0] root_ram_addr_s4;
+  logic        [TrieRootW-1:0] ram_root_data_s6;
+  logic                        ram_root_err_s6;
+
+  uaru_ecc_ram #(
+      .MemId(MEM_TRIE_L1),
+      .Depth(TrieRootDepth),
+      .DataW(TrieRootW)
+  ) u_root_ram (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .slot_s0            (intake_route_key_s4.slot),
+      .lookup_ram_rd_en_s0(root_ram_rd_en_s4),
+      .lookup_ram_addr_s0 (root_ram_addr_s4),
+      .ram_lookup_data_s2 (ram_root_data_s6),
+      .ram_lookup_err_s2  (ram_root_err_s6),
+      .fabric_ram_head    (fabric_ram_head),
+      .ram_fabric_done    (ram_route_done[0]),
+      .ram_fabric_rsp     (ram_route_rsp[0]),
+      .fabric_ram_init    (fabric_ram_init),
+      .ram_fabric_ecc     (route_fabric_ecc[0])
+  );
+
+  uaru_trie_root u_root (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .intake_route_key_s4(intake_route_key_s4),
+      .root_ram_rd_en_s4  (root_ram_rd_en_s4),
+      .root_ram_addr_s4   (root_ram_addr_s4),
+      .ram_root_data_s6   (ram_root_data_s6),
+      .ram_root_err_s6    (ram_root_err_s6),
+      .root_level_walk_s7 (level_walk[2])
+  );
+
+  // ---------------------------------------------------------------------------
+  // TRIE LEVELS 2 TO 11
+  // ---------------------------------------------------------------------------
+  for (genvar k = 2; k <= NumTrieLevel; k++) begin : g_level
+    localparam mem_id_e MemId = trie_mem(k);
+    localparam int unsigned Depth = mem_depth(MemId);
+    localparam int unsigned RamAddrW = (Depth > 1) ? $clog2(Depth) : 1;
+
+    logic                 level_ram_rd_en;
+    logic [ RamAddrW-1:0] level_ram_addr;
+    logic [TrieNodeW-1:0] ram_level_node;
+    logic                 ram_level_err;
+
+    uaru_ecc_ram #(
+        .MemId(MemId),
+        .Depth(Depth),
+        .DataW(TrieNodeW)
+    ) u_ram (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .slot_s0            (level_walk[k].key.slot),
+        .lookup_ram_rd_en_s0(level_ram_rd_en),
+        .lookup_ram_addr_s0 (level_ram_addr),
+        .ram_lookup_data_s2 (ram_level_node),
+        .ram_lookup_err_s2  (ram_level_err),
+        .fabric_ram_head    (fabric_ram_head),
+        .ram_fabric_done    (ram_route_done[k-1]),
+        .ram_fabric_rsp     (ram_route_rsp[k-1]),
+        .fabric_ram_init    (fabric_ram_init),
+        .ram_fabric_ecc     (route_fabric_ecc[k-1])
+    );
+
+    uaru_trie_level #(
+        .Level(k)
+    ) u_level (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .parent_level_walk_s0(level_walk[k]),
+        .level_ram_rd_en_s0  (level_ram_rd_en),
+        .level_ram_addr_s0   (level_ram_addr),
+        .ram_level_node_s2   (ram_level_node),
+        .ram_level_err_s2    (ram_level_err),
+        .level_child_walk_s3 (level_walk[k+1])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROUTE RESULT
+  // ---------------------------------------------------------------------------
+  logic                   result_ram_rd_en_s37;
+  logic [ResultAddrW-1:0] result_ram_addr_s37;
+  logic [ResultWordW-1:0] ram_result_data_s39;
+  logic                   ram_result_err_s39;
+
+  uaru_ecc_ram #(
+      .MemId(MEM_ROUTE_RESULT),
+      .Depth(ResultDepth),
+      .DataW(ResultWordW)
+  ) u_result_ram (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .slot_s0            (level_walk[NumTrieLevel+1].key.slot),
+      .lookup_ram_rd_en_s0(result_ram_rd_en_s37),
+      .lookup_ram_addr_s0 (result_ram_addr_s37),
+      .ram_lookup_data_s2 (ram_result_data_s39),
+      .ram_lookup_err_s2  (ram_result_err_s39),
+      .fabric_ram_head    (fabric_ram_head),
+      .ram_fabric_done    (ram_route_done[ResultMem]),
+      .ram_fabric_rsp     (ram_route_rsp[ResultMem]),
+      .fabric_ram_init    (fabric_ram_init),
+      .ram_fabric_ecc     (route_fabric_ecc[ResultMem])
+  );
+
+  uaru_route_result u_result (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .trie_result_walk_s37 (level_walk[NumTrieLevel+1]),
+      .result_ram_rd_en_s37 (result_ram_rd_en_s37),
+      .result_ram_addr_s37  (result_ram_addr_s37),
+      .ram_result_data_s39  (ram_result_data_s39),
+      .ram_result_err_s39   (ram_result_err_s39),
+      .route_nexthop_out_s40(route_nexthop_out_s40)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MAINTENANCE RETURN
+  // ---------------------------------------------------------------------------
+  // At most one memory performs the head in a cycle, so an OR merges them.
+  always_comb begin
+    route_fabric_done = '0;
+    route_fabric_rsp  = '0;
+    for (int i = 0; i < NumRouteMem; i++) begin
+      route_fabric_done = route_fabric_done | ram_route_done[i];
+      route_fabric_rsp  = route_fabric_rsp | ram_route_rsp[i];
+    end
+  end
+
+endmodule

@@ -1,0 +1,95 @@
+// Assertions for one trie level.
+/* verilator lint_off SYNCASYNCNET */
+module uaru_trie_level_sva
+  import uaru_pkg::*;
+  import uaru_trie_pkg::*;
+#(
+    parameter int unsigned Level = 2
+) (
+    // A checker watches only some fields of the records it is given
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       clk,
+    input logic       rst_n,
+    input trie_walk_t parent_level_walk_s0,
+    input logic       level_ram_rd_en_s0,
+    input logic       ram_level_err_s2,
+    input trie_walk_t level_child_walk_s3
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned FirstLen = Stride * (Level - 1);
+
+  // Records leave exactly three cycles after they enter, counted from reset
+  logic [1:0] warm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= '0;
+    else if (warm != 2'd3) warm <= warm + 2'd1;
+  end
+
+  // BANK READ
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_ram_rd_en_s0 |-> parent_level_walk_s0.key.slot.valid && parent_level_walk_s0.key.slot.key
+      && parent_level_walk_s0.read);
+
+  // RECORD FLOW
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 |-> level_child_walk_s3.key.slot.valid == $past(
+      parent_level_walk_s0.key.slot.valid, 3
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 && level_child_walk_s3.key.slot.valid |-> level_child_walk_s3.key == $past(
+      parent_level_walk_s0.key, 3
+  ));
+
+  // WALK RULES
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 && level_child_walk_s3.key.slot.valid && level_child_walk_s3.read |-> $past(
+      level_ram_rd_en_s0, 3
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 && level_child_walk_s3.key.slot.valid && level_child_walk_s3.pending.valid
+      |-> $past(
+      level_ram_rd_en_s0, 3
+  ) && !$past(
+      ram_level_err_s2, 1
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 && level_child_walk_s3.key.slot.valid && $past(
+      parent_level_walk_s0.error, 3
+  ) |-> level_child_walk_s3.error);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_child_walk_s3.key.slot.valid && level_child_walk_s3.key.family == FAMILY_IPV4
+      && Level >= Ipv4TrieLevels |-> !level_child_walk_s3.read);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_child_walk_s3.key.slot.valid && Level == NumTrieLevel |-> !level_child_walk_s3.read);
+
+  // MATCH LENGTH
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_child_walk_s3.key.slot.valid && level_child_walk_s3.pending.valid
+      |-> level_child_walk_s3.pending.length > PrefixLenW'(FirstLen)
+      && level_child_walk_s3.pending.length <= PrefixLenW'(FirstLen + Stride));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_child_walk_s3.key.slot.valid && level_child_walk_s3.pending.valid
+      |-> level_child_walk_s3.pending.length <= PrefixLenW'(
+      (level_child_walk_s3.key.family == FAMILY_IPV4) ? MaxIpv4TrieLen : MaxIpv6TrieLen
+  ));
+
+endmodule
+
+bind uaru_trie_level uaru_trie_level_sva #(
+    .Level(Level)
+) u_uaru_trie_level_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .parent_level_walk_s0(parent_level_walk_s0),
+    .level_ram_rd_en_s0  (level_ram_rd_en_s0),
+    .ram_level_err_s2    (ram_level_err_s2),
+    .level_child_walk_s3 (level_child_walk_s3)
+);

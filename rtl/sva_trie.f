@@ -1,0 +1,3 @@
+rtl/sva/uaru_trie_level_sva.sv
+rtl/sva/uaru_route_result_sva.sv
+rtl/sva/uaru_route_lookup_sva.sv
