@@ -443,16 +443,16 @@ module uaru_route_control
         end
 
         CTRL_COMMIT_WAIT: begin
-          if (req_accepted) begin
-            route_host_done_valid <= 1'b1;
-            state_q <= (reclaim_count_q != '0) ? CTRL_SEQ_WAIT : CTRL_IDLE;
-          end
+          if (req_accepted) state_q <= CTRL_SEQ_WAIT;
         end
 
+        // Done waits for the commit's perf report, so the sequencer has the
+        // commit point and bubble before it builds the completion.
         CTRL_SEQ_WAIT: begin
           if (fabric_req_perf.valid && fabric_req_perf.requester == REQ_ROUTE &&
               fabric_req_perf.commit) begin
-            state_q <= CTRL_RECLAIM;
+            route_host_done_valid <= 1'b1;
+            state_q <= (reclaim_count_q != '0) ? CTRL_RECLAIM : CTRL_IDLE;
           end
         end
 
