@@ -71,7 +71,8 @@ table, which is the empty entry of every table, and the update engine initialize
   that cycle is held by the master as usual and is accepted within four cycles, because the internal
   reset is released through a two-stage synchronizer and the ready signals come from flops. CSR
   accesses do not wait for init. ``STATUS.INIT_DONE`` reads 1 once init is done, and
-  ``INIT_PROGRESS`` counts the table words cleared so far. Init takes one cycle per word of the deepest table plus a few cycles (the full-size
+  ``INIT_PROGRESS`` counts the table words cleared so far and ends at the depth of the deepest table
+(131,072 in the full-size build). Init takes one cycle per word of the deepest table plus a few cycles (the full-size
   build needs about 131,100 cycles).
 - ``m_result_axis_tvalid`` and ``m_cpl_axis_tvalid`` are low during reset and init.
 
@@ -214,6 +215,11 @@ The result of a key is decided as follows.
    with the route's source. Otherwise the member slot is
    ``slot_base + ((flow_hash[15:0] * slot_count) >> 16)`` and the member slot's next-hop index is
    the next hop, giving ``FORWARD``.
+
+A key reads only the words its lookup needs: its root word, the trie node words along its path, the
+result word when a trie route matched, and the group, member slot and next-hop words of its route. A
+key with no route, a bypassed key and a key that already met an uncorrectable error read no next-hop
+memory. Error counts follow from these reads.
 
 ``flow_hash`` and ``tag`` are valid in every result. ``match_len`` is valid with ``FORWARD`` and with
 ``NO_ROUTE`` from an empty group.
@@ -386,7 +392,8 @@ Command semantics
        ``encode`` clear, the data and check bits are stored as given, so a test can plant a single or
        double bit error. Allocator state is not changed.
    * - SYNC
-     - Changes nothing. Its commit point is the first key number that sees every earlier command.
+     - Changes nothing. Its commit point is the number of keys accepted before the bubble that
+       performed its barrier, so every key numbered at or above it sees every earlier command.
 
 The /0 route of a VRF and family is a route like any other (length 0) and is added, deleted and
 modified with the same commands.
@@ -686,8 +693,8 @@ Error log
 
 Every corrected or uncorrectable error on a table read, by a key or by a command, is counted and
 logged. There are two logs of 16 entries, one for uncorrectable and one for corrected errors, so a
-stream of corrected errors never hides an uncorrectable one. An error with the same memory, address
-and type as the newest entry of its log only increments that entry's repeat count. An error that
+stream of corrected errors never hides an uncorrectable one. A new entry has a repeat count of 1. An error with the same memory and
+address as the newest entry of its log only increments that entry's repeat count. An error that
 finds its log full is counted and sets the log's overflow flag. The head entry shown in ERRLOG_ENTRY0
 and ERRLOG_ENTRY1 is the uncorrectable log's head if it holds any entry, else the corrected log's.
 

@@ -1,0 +1,170 @@
+Design review
+=============
+
+Before any RTL was written, the plan of Uaru-LPM was reviewed by reviewers who had no part in it and
+who saw only the requirements and the plan. Each reviewer hunted one kind of failure across the whole
+plan (ordinary operation, limits and errors, budgets) and reported only faults that a concrete case
+shows. DR-01 to DR-12 are the findings of the design review of the plan, and a second round on the
+fixed plan added DR-13 to DR-17. This note keeps the result. The fixes are those of the specification (the interface specification and the architecture
+note), and the last column names the test that covers each one, or says plainly that there is none.
+
+A test named ``review[case]`` is the pytest item ``test_review[case]`` of ``dv/top/test_top_review.py``,
+which runs the cocotb test of that name on the small build. The verification plan describes each test.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - An insert into a level-4 node that holds 29 prefixes copies its 8 result words. If fill writes
+       may wait for a later bubble while the commit goes into an earlier one, the node word points at
+       the new block before words 3 to 7 are written, and keys in between leave with a wrong next hop.
+     - Data corruption
+     - Every write of a command is an ordered write, fills included. An ordered write is performed
+       only in a bubble no older than the one of the previous ordered write, and the commit is posted
+       after all other writes of the command were performed.
+     - ``review[dr01_large_copy]``: a 30th prefix is added to a node holding 29, and later ones are
+       added and removed beside it, at full key rate with every result checked against the commit log.
+   * - DR-02
+     - A route add that takes about 650 cycles is followed by a next-hop write. If the table writer
+       runs beside the route engine, the next-hop write lands first, and keys see the new port on the
+       old route, a state that never existed.
+     - Data corruption
+     - Commands execute one at a time. The ordered-write sequence is global across memories and
+       requesters, and a command posts nothing before the previous command's last write was posted.
+     - ``review[dr02_add_then_nh_write]``: ROUTE_ADD of a /16 followed at once by NH_WRITE of the next
+       hop that its covering /8 uses, under traffic, checked by commit point.
+   * - DR-03
+     - A commit passes the last table stage while the completion port is held not ready for 160
+       cycles. Keys accepted in that window already see the new route, so a checker that uses
+       completion arrival times expects the old table for them.
+     - Requirement missed
+     - The completion reports the commit point, the number of keys accepted before the bubble that
+       performed the visible write. Keys from that number on see the command and earlier keys do not.
+     - ``review[dr03_cpl_backpressure]``: route changes under random completion backpressure with long
+       holds, every result checked by commit point. The route-change test of ``test_top_traffic``
+       checks the same rule.
+   * - DR-04
+     - With credits equal to a 64-entry result FIFO and L = 50, one 100-cycle result stall leaves 64
+       results in flight and queued for good, so every later key leaves 64 cycles after acceptance.
+     - Requirement missed
+     - The credit limit follows L, not the FIFO depth. The intake asserts ``tready`` only while keys
+       accepted and not yet handed over will be at most L, so they never exceed L + 1 and latency
+       returns to L as soon as a stall ends.
+     - ``review[dr04_latency_after_stall]``: alternating phases of long result stalls and none, with
+       exact L checked for every key whose flight saw no stall.
+   * - DR-05
+     - A rebuilt ACL reuses rule id 17 with a new action. A shared action word indexed by rule id is
+       wrong for one tree or the other whichever side of the switch it is written. A catch-all rule
+       copied into every leaf also caps the table far below 16K rules.
+     - Requirement missed
+     - The action is stored in the rule word and the default action in the root word. A leaf names a
+       row and a slot mask, so leaves share rows, and there are 2K rows.
+     - Not yet built (ACL). No test yet.
+   * - DR-06
+     - 8 x 8K host slots for 64K routes is full load. A 2-way, 4-slot cuckoo table fails near 98% load,
+       and a single move chain of 8 fails first at about 49K routes.
+     - Capacity shortfall
+     - 12K buckets per way (about two thirds load at 64K routes), bucket index by multiply-shift, and a
+       breadth-first search bounded by a bucket-read budget and the move limit.
+     - Not yet built (host table). No test yet.
+   * - DR-07
+     - A scrubber that takes one bubble per 1,024 cycles lets only 1,023 keys in per 1,024 clocks.
+     - Requirement missed
+     - The scrubber turns only idle intake cycles into bubbles and otherwise uses memories left idle by
+       other bubbles. A starvation timer, off by default, is the only way it takes a key slot.
+     - Not yet built (scrubber). No test yet.
+   * - DR-08
+     - Level k+1 of a walk needs the data of level k, which returns after the current bubble has
+       passed level k+1. Without a request pending at phase 7 no bubble follows, and an IPv6 walk
+       costs about 319 cycles instead of 121.
+     - Minor (budget)
+     - While a command executes, its executor requests a bubble at every phase 7.
+     - ``review[dr08_update_time]`` prints the clocks per route command and holds them to the
+       1,600-clock average. The mixed workload figure is measured by ``test_top_traffic``.
+   * - DR-09
+     - A flipped bit in a long-prefix flop entry turns a true match into a miss, and a shorter route
+       wins silently.
+     - Requirement missed
+     - Superseded by DR-14.
+     - Not yet built (long-prefix table). No test yet.
+   * - DR-10
+     - A copy of a child block reads a sibling node word with a double-bit error and writes the
+       decoder output into the new block under a fresh valid codeword. Later keys read wrong bits with
+       no flag. Cuckoo moves, shared result words and counter updates can launder data the same way.
+     - Data corruption
+     - An uncorrectable read on any command path aborts the command before its commit with status
+       ECC_ERROR, and the fresh blocks go straight back. Data that failed its check is never written
+       back. MEM_WRITE can repair a word.
+     - ``review[dr10_ecc_abort]``: a double-bit error is planted with MEM_WRITE (``encode`` clear) in a
+       level-4 node, and an insert that copies it as a sibling must complete with ECC_ERROR and leave
+       the table unchanged. Keys through the node get LOOKUP_ERROR, and keys elsewhere are unaffected.
+       The counter part is not yet built.
+   * - DR-11
+     - A table is filled until an insert returns OUT_OF_MEMORY. A delete from a node with 5 prefixes
+       needs a new one-word result block and finds none, so the table can never shrink.
+     - Hang
+     - Each allocator keeps a delete reserve of one free block per order that inserts never take. The
+       block a delete frees refills the reserve after its grace period.
+     - ``test_top_exhaust``: the small build is filled to OUT_OF_MEMORY and every route is then
+       deleted under traffic, nodes whose delete needs a fresh block first.
+   * - DR-12
+     - An inject into a counter hit every clock loses the increments between its read and its write.
+       An inject into a node word read before a route commit and written after it reverts the commit.
+     - Data corruption
+     - Commands run one at a time. A table inject is dropped and retried if the word was written
+       between its read and its write, and a counter inject is one operation in the statistics
+       pipeline.
+     - Not yet built (MEM_INJECT completes with UNSUPPORTED). No test yet.
+   * - DR-13
+     - A command reads a result word while the previous command's write to the same word still
+       waits for its bubble. The read returns the old word, the second command writes it back, and
+       the first route change is lost although it completed.
+     - Data corruption
+     - Every command access, reads included, is performed in posting order in a bubble no older than
+       the one of the previous access. A read after a write therefore sees it.
+     - ``review[dr13_shared_result_word]``: two ROUTE_MOD of routes whose results share one result
+       word, back to back under traffic, then lookups of both routes.
+   * - DR-14
+     - Parity on a long-prefix flop entry misses a double error, and one flipped bit makes the entry
+       miss for every IPv6 key it covers until the scrubber comes by.
+     - Requirement missed
+     - Each flop entry carries SECDED, a corrected entry still matches, and an error raises an
+       immediate repair request from the golden copy.
+     - Not yet built (long-prefix table). Test planned.
+   * - DR-15
+     - A profile that names one ACL table of a single family leaves a dual-stack ingress class with no
+       defined ACL for the other family.
+     - Requirement missed
+     - The profile has an ACL enable and a table per family (``acl4_enable``, ``acl4_table``,
+       ``acl6_enable``, ``acl6_table``).
+     - Not yet built (ACL). ``review[profile_fields]`` only checks that the register holds both pairs.
+   * - DR-16
+     - One hot word with a corrected error fills the error log at line rate, and a later
+       uncorrectable error finds the log full and is lost from view.
+     - Requirement missed
+     - Two logs of 16 entries, one per error type, and an error equal to the newest entry of its log
+       only increments that entry's repeat count.
+     - ``review[dr16_error_log]``: a single-bit error in a hot next-hop word under traffic, then a
+       double-bit error in another word, and the uncorrectable log must hold it.
+   * - DR-17
+     - An ECC abort after some cuckoo moves were made leaves the last moved entry in both its old and
+       its new slot, so a later delete removes one copy and the route survives.
+     - Data corruption
+     - On an abort after a move, the last moved entry's old slot is cleared with an ordered write
+       before the completion.
+     - Not yet built (host table). Test planned.
+
+Results
+-------
+
+The covered-by column names tests, not results. Whether each test passes on the current RTL is kept
+in the known-issues list of the README, next to the test's own output.

@@ -1,0 +1,243 @@
+Verification plan
+=================
+
+Uaru-LPM is verified at the top level by a cocotb testbench that drives ``uaru_top`` through its five
+ports and checks every result and every completion against a Python reference model. The model and
+the tests are written from the interface specification alone. They never read a trie word to decide
+an expected value, and the only use of trie words is to find the address of a node in which a test
+plants a fault. Units whose corners are hard to reach from the ports also have their own testbenches
+in ``dv/unit``.
+
+Testbench
+---------
+
+The testbench lives in ``dv/top`` and the model in ``dv/model``. Every port is driven by
+cocotbext-axi:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driver
+     - Use
+   * - ``s_key_axis``
+     - ``AxiStreamSource``
+     - Keys, one 64-byte beat each, encoded from the key fields of the specification
+   * - ``m_result_axis``
+     - ``AxiStreamSink`` with a pause generator
+     - Results, with no backpressure, random backpressure, or long stalls
+   * - ``s_cmd_axis``
+     - ``AxiStreamSource``
+     - Commands of one to five beats, well formed or deliberately malformed
+   * - ``m_cpl_axis``
+     - ``AxiStreamSink`` with a pause generator
+     - Completions, with no backpressure, random backpressure, or long holds
+   * - ``s_csr_axil``
+     - ``AxiLiteMaster``
+     - Registers, profiles, init status, counters, interrupts and the error log
+
+The files are:
+
+- ``env.py``: clock, reset, the five agents, init wait, a per-cycle monitor of every handshake, and
+  a watchdog counted in clock cycles. There is no wall-clock timeout.
+- ``scoreboard.py``: numbers keys from 0 after reset in acceptance order, as the specification does,
+  and checks every result and completion.
+- ``builder.py``: command builder for every opcode, random tables and keys, and a table loader that
+  programs next hops, ECMP groups, member slots and routes through real commands.
+- ``runner.py``: builds ``uaru_top`` once per configuration with the cocotb runner and Verilator and
+  runs the cocotb modules. ``review_support.py`` holds the helpers of the reset, exhaustion and review
+  tests (fault planting, trie walks by MEM_READ, error log decoding, aimed keys).
+
+Each result must arrive in key order with its key's tag, and no result may be missing or duplicated.
+Every field of the result is compared with the model's answer for the key's number. A key whose flight
+saw no result stall must leave exactly L clocks after acceptance, and keys accepted but not yet handed
+over must never exceed L + 1. Completions must arrive in command order with the expected opcode, tag,
+status, beat count and data. A commit point may not exceed the keys accepted when the completion
+arrives and never decreases. It may fall below the keys accepted when the command arrived, because a
+bubble inserted earlier serves a later request until it has passed the memory, but not below the keys
+accepted L + 8 cycles before that.
+
+Every run uses a fixed seed. Verilator 5.052 builds the design with ``--assert`` and
+``--x-assign unique --x-initial unique``, and the simulation runs with ``+verilator+rand+reset+2``, so
+no test depends on the initial contents of a flop. The bound checker modules of ``rtl/sva.f`` are part
+of every build, and a failing assertion fails the test.
+
+Two builds are used. The full-size build (``build/top_full``) runs the line-rate and route-change
+tests, which measure the requirement's figures. The small build (``build/top_small``, with
+``UARU_SIZE_SMALL`` defined) has the same formats and latency with far smaller tables, so init takes
+about 2,100 cycles instead of 131,000 and a bank can be filled in a short test.
+
+Reference model
+---------------
+
+The model (package ``uaru_model``) holds the route set of each VRF and family as a dictionary of
+prefixes and finds the longest match by brute force. It also holds next hops, ECMP groups, member
+slots and profiles, and it computes the flow hash with ``zlib.crc32`` over the 5-tuple bytes. It
+formats a result exactly as the result table of the specification gives it, every field included.
+It keeps the stored codeword of every next-hop, group and member word, so a single-bit error planted
+with MEM_WRITE must be corrected and a double-bit error must give LOOKUP_ERROR.
+
+Commands are applied to the model in command order. The model gives each command's expected status
+(OK, EXISTS, NOT_FOUND, BAD_COMMAND and UNSUPPORTED follow from the specification alone) and keeps a
+commit log of every command that changed a table, with the commit point from its completion. A key
+numbered n is expected to see exactly the commands whose commit point is at or below n. Because every
+commit is checked this way, a result that mixes two table states, or shows a command before an
+earlier one, fails. Two statuses depend on the design's memory use, and a test must allow them
+explicitly. OUT_OF_MEMORY leaves the model unchanged, and ECC_ERROR is allowed only in tests that plant
+an uncorrectable word on the command's path.
+
+Trie words are opaque to the model. A test that plants an error in a trie node registers the node and
+the address range whose keys cross it, and keys in that range expect LOOKUP_ERROR for as long as the
+planted word is in place by commit point.
+
+The model has its own pure Python tests of hand-worked cases (prefix matching, flow hash, ECMP slot
+selection, SECDED, command encoding and statuses) in ``dv/model/tests``.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``dv/model/tests``
+     - none
+     - The model against hand-worked cases
+   * - ``dv/unit/*``
+     - unit
+     - Units on their own (fabric, intake and next hop, host interface, trie, update engine), by their
+       designers
+   * - ``test_top_traffic::test_line_rate``
+     - full
+     - Use case 1. Mixed IPv4 and IPv6 keys over a 1,000-prefix table with 100 ECMP groups and random
+       result backpressure. One key per clock with no updates pending, at least 7 keys in every 8
+       clocks with commands pending, and exact L
+   * - ``test_top_traffic::test_route_changes``
+     - full
+     - Use case 2. 200 inserts, deletes and next-hop changes under traffic, including the /0 route,
+       deletes that empty a node and inserts covering longer prefixes, with random completion
+       backpressure. Average clocks per update against 1,600
+   * - ``test_top_reset::test_reset_mid_traffic``
+     - small
+     - Three resets: with keys and commands flowing under random backpressure, with both output ports
+       stalled and the result queue full, and in the middle of init. A CSR read is presented in the
+       first cycle after ``rst_n`` rises and must answer with the ID value. No port accepts or
+       presents a transfer while ``rst_n`` is low, key and command ``tready`` and the output
+       ``tvalid`` stay low until ``INIT_DONE``, and a key and a command offered during init wait and
+       then go through. Registers and counters read their reset values, and after the table is
+       programmed again every result and completion matches a fresh model
+   * - ``test_top_exhaust::test_fill_and_drain``
+     - small
+     - Routes are added under traffic until trie bank 2 and then the result memory return
+       OUT_OF_MEMORY. Further inserts of several kinds must also be refused, with ``ALLOC_FREE``
+       unchanged. Every route is then deleted under traffic, nodes whose delete needs a fresh block
+       first, and ``ALLOC_FREE`` must return to its value after init
+   * - ``test_top_review::test_review[...]``
+     - small
+     - The cases of the design review that the built blocks can show, listed below, and a prefix
+       length sweep
+
+The review cases are:
+
+- ``dr01_large_copy``: inserts and deletes beside 29 prefixes of one level-4 node, so 8-word result
+  blocks are copied, at full key rate with keys aimed at the node. At least 7 keys must be accepted in
+  every 8 clocks while the commands run.
+- ``dr02_add_then_nh_write``: a ROUTE_ADD followed at once by an NH_WRITE of the next hop that the
+  covering route uses.
+- ``dr03_cpl_backpressure``: with the completion port held, ``STATUS.CPL_STALLED`` must read 1 and
+  commands must be held off, none lost after release. Then route changes under long completion holds.
+- ``dr04_latency_after_stall``: phases of result stalls from 1 to 500 cycles and free running, with
+  exact L held for keys after every stall.
+- ``dr08_update_time``: clocks per route command, one at a time at full key rate, per command kind,
+  against the 1,600-clock average.
+- ``dr10_ecc_abort``: a double-bit error planted in a level-4 node. Keys through it get LOOKUP_ERROR,
+  an insert that copies it as a sibling completes with ECC_ERROR and changes nothing, the error log
+  holds the word, and after a repair with MEM_WRITE the insert succeeds.
+- ``dr13_shared_result_word``: two to four ROUTE_MOD back to back on routes of one result word.
+- ``dr16_error_log``: a single-bit error in a hot next-hop word under traffic, then a double-bit
+  error in another. Both logs must hold one merged entry each, the uncorrectable one at the head, and
+  the counters, ``IRQ_STATUS``, ``irq``, ERRLOG_POP and ERRLOG_CLEAR are checked.
+- ``malformed_under_traffic``: every malformed and refused command kind, each followed by a good
+  command that must complete normally, and ``IRQ_STATUS`` bit 3.
+- ``sync_ordering``: SYNC after zero to four writes, whose commit point must cover every earlier
+  command.
+- ``profile_fields``: PROFILE reset value and the read-back of both ACL enable and table pairs.
+- ``prefix_lengths``: one prefix of every trie length (IPv4 /1 to /31, IPv6 /1 to /64), each the
+  sibling of the path to the next so that all of them share one node per level, the /0 route of both
+  families, and every refused length.
+
+Every test prints its measured figures and asserts them against the requirement's target. Most tests
+also assert that their own case was reached (for example, that keys crossed the node being copied,
+that the result port stalled, or that a key matched each prefix length), so a case that is silently
+missed fails the test.
+
+Cover points
+------------
+
+The cover points are checked by the tests themselves as described above. No simulator coverage report
+is produced yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Where
+   * - IPv4 and IPv6 keys, several VRFs, a VRF from a profile override, route lookup disabled
+     - ``test_top_traffic``, ``test_top_reset``
+   * - IPv4 prefix lengths 0 to 31 and IPv6 lengths 0 to 64, each matched by keys
+     - ``prefix_lengths``
+   * - IPv4 /32 and IPv6 /65 to /128 refused with UNSUPPORTED
+     - ``prefix_lengths``, ``malformed_under_traffic``
+   * - Route to a next hop, route to an ECMP group, ECMP group with no members
+     - ``test_top_traffic``, ``dr13_shared_result_word``
+   * - Result statuses FORWARD, NO_ROUTE, LOOKUP_ERROR and BYPASS, sources none, default and trie
+     - ``test_top_traffic``, ``dr10_ecc_abort``, ``dr16_error_log``
+   * - Result backpressure off, random, and stalls up to 500 cycles
+     - ``test_top_traffic``, ``dr04_latency_after_stall``
+   * - Completion backpressure off, random, and holds up to 300 cycles or until commands back up
+     - ``test_top_traffic``, ``dr03_cpl_backpressure``
+   * - Every opcode of the specification, built or not
+     - ``test_top_traffic``, ``malformed_under_traffic``, ``dr10_ecc_abort``
+   * - Completion statuses OK, EXISTS, NOT_FOUND, OUT_OF_MEMORY, BAD_COMMAND, ECC_ERROR and
+       UNSUPPORTED
+     - ``test_top_traffic``, ``test_top_exhaust``, ``dr10_ecc_abort``, ``malformed_under_traffic``
+   * - Malformed commands: unknown opcode, wrong ``beats`` field, ``tlast`` early, ``tlast`` late,
+       prefix length above the family's width, route kind 2 or 3, table index out of range,
+       ``slot_count`` above 4,096, unbuilt memory id, address out of range
+     - ``malformed_under_traffic``
+   * - Reset with keys, results, commands and completions in flight, reset during init, CSR access in
+       the first cycle after reset
+     - ``test_top_reset``
+   * - Trie bank and result memory exhausted, every route deleted from a full table
+     - ``test_top_exhaust``
+   * - Single-bit error corrected on lookup, double-bit error giving LOOKUP_ERROR and a log entry,
+       double-bit error aborting a route command
+     - ``dr10_ecc_abort``, ``dr16_error_log``
+   * - Delete that empties a node, insert covering longer prefixes, /0 added, modified and deleted
+     - ``test_top_traffic``, ``test_top_exhaust``, ``dr01_large_copy``
+
+Running the tests
+-----------------
+
+``make test`` runs ``build/venv/bin/python -m pytest dv``, which collects the model tests, the unit
+tests and every top-level test. One file runs alone with ``build/venv/bin/python -m pytest
+dv/top/test_top_reset.py``, and one review case with ``-k dr10``. A failing cocotb test fails its
+pytest item, and the simulator log is kept in ``build/top_small/runs`` or ``build/top_full/runs``.
+
+Not yet covered
+---------------
+
+These checks of the requirements have no test yet, mostly because the blocks are not built:
+
+- ACL classification and the atomic ACL replace (use case 3).
+- The host table, the long-prefix table and cuckoo moves, including a chain at its move limit.
+- The ECMP rebalance rule of use case 4. Slot selection is checked, but no test shows that a weight
+  change moves only the flows whose member changed.
+- Counters, back-to-back hits on one counter and clear-on-read (use case 6).
+- The scrubber, MEM_INJECT, and scrubbing of corrected errors.
+- Single-bit errors in trie and result words (only next-hop words are planted with one flipped bit).
+- The coverage, formal and mutant targets.
