@@ -718,3 +718,18 @@ and ERRLOG_ENTRY1 is the uncorrectable log's head if it holds any entry, else th
 
 IRQ_STATUS bit 0 and 1 are set by every logged or counted error of that type, and bit 2 by an
 overflow.
+
+Behaviour of the units not built yet
+------------------------------------
+
+These outcomes are fixed now, so that the units built later and their tests follow them.
+
+- Long-prefix table. Every compare entry carries SECDED over the whole entry. A single-bit error is
+  corrected before the compare, so the result is unchanged, and it is logged. An uncorrectable entry
+  gives LOOKUP_ERROR to an IPv6 key without a host-table hit. Either error makes the block reload the
+  entry from its golden copy with an ordered write at once.
+- ACL per family. PROFILE holds an ACL enable and table for each family. A key whose selected ACL root
+  names the other family gets LOOKUP_ERROR.
+- Host table. If a ROUTE_ADD aborts with ECC_ERROR after one or more cuckoo moves, the old slot of the
+  last moved entry is cleared with an ordered write before the completion, so no route is left in two
+  slots and a later ROUTE_DEL removes it fully.
