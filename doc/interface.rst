@@ -222,7 +222,9 @@ key with no route, a bypassed key and a key that already met an uncorrectable er
 memory. Error counts follow from these reads.
 
 ``flow_hash`` and ``tag`` are valid in every result. ``match_len`` is valid with ``FORWARD`` and with
-``NO_ROUTE`` from an empty group.
+``NO_ROUTE`` from an empty group, and is 0 with every other status. ``NO_ROUTE`` from an empty group
+has zero next-hop fields. A route whose index or member slot lies beyond its table is a host
+programming error, and its result is not specified.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -365,7 +367,8 @@ after it as a new header. Other BAD_COMMAND cases:
 - MEM_READ, MEM_WRITE: a memory id that names no built memory, or an address at or above its depth.
 
 ROUTE_* commands for IPv4 /32 and IPv6 /65 to /128 complete with UNSUPPORTED, because the host table
-and the long-prefix table are not built yet.
+and the long-prefix table are not built yet. A command that is both malformed and unsupported
+completes with BAD_COMMAND. Reserved header and payload bits are ignored.
 
 Command semantics
 ~~~~~~~~~~~~~~~~~
@@ -452,6 +455,10 @@ table has a commit point, reported in its completion: keys numbered at or above 
 the command's effect and every earlier command's, and keys below it see neither the command nor any
 later one. A key never sees part of a command. For a command that changes nothing the commit point
 is the number of keys accepted before its last table access, or 0 if it made none.
+
+A commit point can be lower than the number of keys accepted when the command arrived, because a
+bubble already in the pipeline can perform its write. It is never lower than the number of keys
+accepted L cycles before the command's last beat was accepted.
 
 A completion is sent only after every key numbered below the commit point has passed every table read.
 Memory that a ROUTE_DEL or ROUTE_ADD detached is reused only after that. When the completion of a

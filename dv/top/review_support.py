@@ -15,7 +15,6 @@ from uaru_model.consts import (
     CSR_ERRLOG_STATUS,
     FAMILY_IPV4,
     MEM_TRIE_ROOT,
-    OP_SYNC,
     RES_LOOKUP_ERROR,
     ST_OK,
     mem_data_bits,
@@ -120,16 +119,6 @@ class PlantedModel(UaruModel):
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.watched = []
-
-    def complete(self, cmd, cpl):
-        # The base model holds a SYNC to the commit-point order even when the SYNC is
-        # malformed, whose commit point must be 0. Drop that one error for a refused SYNC.
-        last = self.last_commit_point
-        check = super().complete(cmd, cpl)
-        if cmd.opcode == OP_SYNC and check.expected_status != ST_OK:
-            check.errors = [text for text in check.errors if "below an earlier one" not in text]
-            self.last_commit_point = last
-        return check
 
     def watch_node(self, mem, addr, vrf, family, prefix, length):
         """Keys of (vrf, family) whose address starts with prefix/length read word addr of

@@ -1,0 +1,204 @@
+"""Numbers of the interface specification that the model and the testbench share."""
+
+# KEY AND RESULT
+FAMILY_IPV4 = 0
+FAMILY_IPV6 = 1
+ADDR_BITS = {FAMILY_IPV4: 32, FAMILY_IPV6: 128}
+
+RES_FORWARD = 0
+RES_NO_ROUTE = 1
+RES_DENY = 2
+RES_LOOKUP_ERROR = 3
+RES_BYPASS = 4
+
+SRC_NONE = 0
+SRC_DEFAULT = 1
+SRC_TRIE = 2
+SRC_LONG_PREFIX = 3
+SRC_HOST = 4
+SRC_REDIRECT = 5
+
+# ROUTE RESULT KINDS
+KIND_NEXT_HOP = 0
+KIND_ECMP = 1
+
+# OPCODES
+OP_ROUTE_ADD = 0x01
+OP_ROUTE_DEL = 0x02
+OP_ROUTE_MOD = 0x03
+OP_NH_WRITE = 0x10
+OP_ECMP_GROUP = 0x11
+OP_ECMP_MEMBER = 0x12
+OP_ACL_NODE = 0x20
+OP_ACL_RULE = 0x21
+OP_ACL_ROOT = 0x22
+OP_ACL_SWITCH = 0x23
+OP_COUNTER_READ = 0x30
+OP_MEM_READ = 0x40
+OP_MEM_WRITE = 0x41
+OP_MEM_INJECT = 0x42
+OP_SYNC = 0x50
+
+OPCODE_BEATS = {
+    OP_ROUTE_ADD: 2,
+    OP_ROUTE_DEL: 2,
+    OP_ROUTE_MOD: 2,
+    OP_NH_WRITE: 1,
+    OP_ECMP_GROUP: 1,
+    OP_ECMP_MEMBER: 1,
+    OP_ACL_NODE: 2,
+    OP_ACL_RULE: 5,
+    OP_ACL_ROOT: 2,
+    OP_ACL_SWITCH: 1,
+    OP_COUNTER_READ: 1,
+    OP_MEM_READ: 1,
+    OP_MEM_WRITE: 5,
+    OP_MEM_INJECT: 1,
+    OP_SYNC: 1,
+}
+
+OPCODE_NAMES = {
+    OP_ROUTE_ADD: "ROUTE_ADD",
+    OP_ROUTE_DEL: "ROUTE_DEL",
+    OP_ROUTE_MOD: "ROUTE_MOD",
+    OP_NH_WRITE: "NH_WRITE",
+    OP_ECMP_GROUP: "ECMP_GROUP",
+    OP_ECMP_MEMBER: "ECMP_MEMBER",
+    OP_ACL_NODE: "ACL_NODE",
+    OP_ACL_RULE: "ACL_RULE",
+    OP_ACL_ROOT: "ACL_ROOT",
+    OP_ACL_SWITCH: "ACL_SWITCH",
+    OP_COUNTER_READ: "COUNTER_READ",
+    OP_MEM_READ: "MEM_READ",
+    OP_MEM_WRITE: "MEM_WRITE",
+    OP_MEM_INJECT: "MEM_INJECT",
+    OP_SYNC: "SYNC",
+}
+
+UNBUILT_OPCODES = (
+    OP_ACL_NODE,
+    OP_ACL_RULE,
+    OP_ACL_ROOT,
+    OP_ACL_SWITCH,
+    OP_COUNTER_READ,
+    OP_MEM_INJECT,
+)
+
+# COMPLETION STATUS
+ST_OK = 0
+ST_EXISTS = 1
+ST_NOT_FOUND = 2
+ST_OUT_OF_MEMORY = 3
+ST_TABLE_FULL = 4
+ST_BAD_COMMAND = 5
+ST_ECC_ERROR = 6
+ST_UNSUPPORTED = 7
+
+STATUS_NAMES = {
+    ST_OK: "OK",
+    ST_EXISTS: "EXISTS",
+    ST_NOT_FOUND: "NOT_FOUND",
+    ST_OUT_OF_MEMORY: "OUT_OF_MEMORY",
+    ST_TABLE_FULL: "TABLE_FULL",
+    ST_BAD_COMMAND: "BAD_COMMAND",
+    ST_ECC_ERROR: "ECC_ERROR",
+    ST_UNSUPPORTED: "UNSUPPORTED",
+}
+
+# MEMORIES
+MEM_TRIE_ROOT = 0
+MEM_ROUTE_RESULT = 11
+MEM_NEXT_HOP = 12
+MEM_ECMP_GROUP = 13
+MEM_ECMP_MEMBER = 14
+NUM_BUILT_MEMS = 15
+
+TRIE_ROOT_BITS = 243
+TRIE_NODE_BITS = 224
+RESULT_WORD_BITS = 72
+NEXT_HOP_BITS = 32
+ECMP_GROUP_BITS = 32
+ECMP_MEMBER_BITS = 16
+
+MAX_SLOT_COUNT = 4096
+NUM_VRF = 256
+NUM_PROFILE = 64
+PROFILE_RESET = 0x00000200
+
+SIZES = {
+    "full": {
+        "trie": [512, 16384, 32768, 65536, 16384, 32768, 32768, 32768, 8192, 8192, 4096],
+        "result": 131072,
+        "next_hop": 65536,
+        "ecmp_group": 4096,
+        "ecmp_member": 65536,
+    },
+    "small": {
+        "trie": [512, 256, 256, 512, 256, 256, 256, 256, 256, 256, 256],
+        "result": 512,
+        "next_hop": 1024,
+        "ecmp_group": 128,
+        "ecmp_member": 2048,
+    },
+}
+
+
+def mem_depth(size, mem):
+    """Words of memory id mem in the given build ("full" or "small"), 0 if not built."""
+    table = SIZES[size]
+    if 0 <= mem <= 10:
+        return table["trie"][mem]
+    return {
+        MEM_ROUTE_RESULT: table["result"],
+        MEM_NEXT_HOP: table["next_hop"],
+        MEM_ECMP_GROUP: table["ecmp_group"],
+        MEM_ECMP_MEMBER: table["ecmp_member"],
+    }.get(mem, 0)
+
+
+def mem_data_bits(mem):
+    """Data bits of a word of memory id mem (0 if not built)."""
+    if mem == MEM_TRIE_ROOT:
+        return TRIE_ROOT_BITS
+    if 1 <= mem <= 10:
+        return TRIE_NODE_BITS
+    return {
+        MEM_ROUTE_RESULT: RESULT_WORD_BITS,
+        MEM_NEXT_HOP: NEXT_HOP_BITS,
+        MEM_ECMP_GROUP: ECMP_GROUP_BITS,
+        MEM_ECMP_MEMBER: ECMP_MEMBER_BITS,
+    }.get(mem, 0)
+
+# REGISTERS
+CSR_ID = 0x000
+CSR_VERSION = 0x004
+CSR_CONTROL = 0x008
+CSR_STATUS = 0x00C
+CSR_INIT_PROGRESS = 0x010
+CSR_CONFIG = 0x014
+CSR_MOVE_LIMIT = 0x018
+CSR_IRQ_STATUS = 0x020
+CSR_IRQ_ENABLE = 0x024
+CSR_KEYS_LO = 0x030
+CSR_KEYS_HI = 0x034
+CSR_RESULTS_LO = 0x038
+CSR_RESULTS_HI = 0x03C
+CSR_BUBBLES = 0x040
+CSR_COMMANDS = 0x044
+CSR_COMPLETIONS = 0x048
+CSR_ECC_CORRECTED = 0x050
+CSR_ECC_UNCORRECTABLE = 0x054
+CSR_ERRLOG_STATUS = 0x060
+CSR_ERRLOG_ENTRY0 = 0x064
+CSR_ERRLOG_ENTRY1 = 0x068
+CSR_ERRLOG_POP = 0x06C
+CSR_ALLOC_FREE_BASE = 0x080
+CSR_PROFILE_BASE = 0x100
+
+ID_VALUE = 0x55415255
+VERSION_VALUE = 0x00010000
+STATUS_INIT_DONE = 1 << 0
+STATUS_CMD_BUSY = 1 << 1
+STATUS_CPL_STALLED = 1 << 2
+
+LATENCY = 53

@@ -1,0 +1,139 @@
+import logging
+
+import pytest
+
+from scoreboard import Scoreboard
+from uaru_model import Key, UaruModel, next_hop_entry, nh_write, route_add, route_mod
+from uaru_model.consts import FAMILY_IPV4, ST_OK
+
+
+class Flag:
+    def __init__(self):
+        self.value = False
+
+    def set(self):
+        self.value = True
+
+    def is_set(self):
+        return self.value
+
+
+def completion_beats(cmd, status, commit_point):
+    return [cmd.opcode | (1 << 8) | (cmd.tag << 16) | (status << 32) | (commit_point << 64)]
+
+
+def loaded_scoreboard():
+    model = UaruModel("small")
+    sb = Scoreboard(model, 52, logging.getLogger("test"), Flag, max_errors=100)
+    setup = [
+        nh_write(1, next_hop_entry(egress_port=1)),
+        nh_write(2, next_hop_entry(egress_port=2)),
+        route_add(0, FAMILY_IPV4, 8, 10 << 24, index=1),
+    ]
+    for cmd in setup:
+        sb.command_queued(cmd)
+        sb.on_command_beat(1, True, 0)
+        sb.on_completion(completion_beats(cmd, ST_OK, 0), 5, 5, 0)
+    return model, sb
+
+
+def result_for(model, key, number):
+    return model.expected(key, number).encode()
+
+
+@pytest.mark.parametrize("wrong", [False, True])
+def test_results_wait_for_commit_points(wrong):
+    model, sb = loaded_scoreboard()
+    keys = [Key(tag=n, dst_addr=(10 << 24) | n) for n in range(3)]
+    for key in keys:
+        sb.key_queued(key)
+    sb.on_key_accepted(10)
+    change = route_mod(0, FAMILY_IPV4, 8, 10 << 24, index=2)
+    sb.command_queued(change)
+    sb.on_command_beat(100, True, sb.keys_accepted)
+    sb.on_key_accepted(101)
+    sb.on_key_accepted(102)
+
+    # Old-table results, made by a separate model that never sees the change
+    old = UaruModel("small")
+    for cmd in (nh_write(1, next_hop_entry(egress_port=1)), nh_write(2, next_hop_entry(egress_port=2))):
+        old.head.apply(old.decide(cmd)[1])
+        old.view.apply(old.decide(cmd)[1])
+    old.view.apply(("add", 0, FAMILY_IPV4, 8, 10, 1))
+    sb.on_result(old.expected(keys[0], 0).encode(), 62, 62)
+    assert sb.results_checked == 1
+    sb.on_result(old.expected(keys[1], 1).encode(), 153, 153)
+    last = old.expected(keys[2], 2) if wrong else None
+    if last is None:
+        new = UaruModel("small")
+        new.view.apply(new.decide(nh_write(2, next_hop_entry(egress_port=2)))[1])
+        new.view.apply(("add", 0, FAMILY_IPV4, 8, 10, 2))
+        last = new.expected(keys[2], 2)
+    sb.on_result(last.encode(), 154, 154)
+    assert sb.results_checked == 1, "results of keys that a pending command may cover must wait"
+    sb.on_completion(completion_beats(change, ST_OK, 2), 170, 170, 3)
+    assert sb.results_checked == 3
+    assert bool(sb.errors) == wrong
+    assert sb.final_check() == (not wrong)
+
+
+def test_commit_point_bounds():
+    model, sb = loaded_scoreboard()
+    for n in range(4):
+        sb.key_queued(Key(tag=n))
+        sb.on_key_accepted(10 + n)
+    change = nh_write(1, next_hop_entry(egress_port=9))
+    sb.command_queued(change)
+    sb.on_command_beat(200, True, 4)
+    sb.on_completion(completion_beats(change, ST_OK, 3), 230, 230, 4)
+    assert any("below" in error for error in sb.errors)
+    change = nh_write(1, next_hop_entry(egress_port=8))
+    sb.command_queued(change)
+    sb.on_command_beat(240, True, 4)
+    sb.on_completion(completion_beats(change, ST_OK, 9), 250, 250, 4)
+    assert any("above" in error for error in sb.errors)
+
+
+def test_latency_and_order():
+    model, sb = loaded_scoreboard()
+    keys = [Key(tag=n, dst_addr=(10 << 24) | n) for n in range(3)]
+    for key in keys:
+        sb.key_queued(key)
+        sb.on_key_accepted(100 + key.tag)
+    sb.on_result(model.expected(keys[0], 0).encode(), 152, 152)
+    assert not sb.errors
+    sb.on_stall(150)
+    sb.on_result(model.expected(keys[1], 1).encode(), 165, 165)
+    assert not sb.errors and sb.latency_stalled == 1
+    sb.on_result(model.expected(keys[2], 2).encode(), 155, 155)
+    assert not sb.errors
+    sb.on_result(model.expected(keys[2], 2).encode(), 156, 156)
+    assert any("no key in flight" in error for error in sb.errors)
+
+
+def test_lost_result_is_reported():
+    model, sb = loaded_scoreboard()
+    keys = [Key(tag=n) for n in range(2)]
+    for key in keys:
+        sb.key_queued(key)
+        sb.on_key_accepted(100 + key.tag)
+    sb.on_result(model.expected(keys[1], 1).encode(), 152, 152)
+    assert any("tag" in error for error in sb.errors)
+    assert not sb.final_check()
+
+
+def test_completion_before_keys_pass_their_reads():
+    model, sb = loaded_scoreboard()
+    for n in range(4):
+        sb.key_queued(Key(tag=n))
+        sb.on_key_accepted(10 + n)
+    change = nh_write(1, next_hop_entry(egress_port=9))
+    sb.command_queued(change)
+    sb.on_command_beat(20, True, 4)
+    sb.on_completion(completion_beats(change, ST_OK, 4), 30, 30, 4)
+    assert any("cycles after key 3" in error for error in sb.errors)
+    change = nh_write(1, next_hop_entry(egress_port=8))
+    sb.command_queued(change)
+    sb.on_command_beat(40, True, 4)
+    sb.on_completion(completion_beats(change, ST_OK, 4), 70, 70, 4)
+    assert len(sb.errors) == 1
