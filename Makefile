@@ -8,7 +8,7 @@ SVA_F      := rtl/sva.f
 WAIVERS    := rtl/lint/verilator_waivers.vlt
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint elab test venv clean
+.PHONY: all ci lint elab test venv model formal clean
 
 all: ci
 
@@ -37,6 +37,22 @@ elab:
 # TESTS
 test: venv
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+
+# MURPHI MODELS (outside CI, needs the rumur package)
+model:
+	mkdir -p build/model
+	rumur --threads 2 --output build/model/slot.c model/uaru_slot_pipeline.m
+	cc -O2 -mcx16 -o build/model/slot build/model/slot.c -lpthread
+	build/model/slot
+	rumur --threads 2 --output build/model/msg.c model/uaru_update_messages.m
+	cc -O2 -mcx16 -o build/model/msg build/model/msg.c -lpthread
+	build/model/msg
+
+# PROOFS
+formal:
+	mkdir -p build/formal
+	cd formal && sby -f -d ../build/formal/reclaim_queue uaru_reclaim_queue.sby prove
+	cd formal && sby -f -d ../build/formal/buddy_alloc_bmc uaru_buddy_alloc.sby bmc
 
 clean:
 	rm -rf build

@@ -1,0 +1,366 @@
+Update visibility protocol
+==========================
+
+Route updates reach the tables only through maintenance bubbles. The command
+executor posts every access, reads included, into one ordered queue in the
+fabric arbiter. A memory performs the queue head when the slot at its access
+stage is a bubble whose sequence number is no older than ``min_seq``, and the
+arbiter then pops the head and sets ``min_seq`` to that bubble's number. Every
+command access is therefore performed in posting order, each in a bubble no
+older than the one before it, and a key sees a prefix of the access sequence at
+every memory.
+
+A command becomes visible with one commit write. Blocks that the commit
+detaches go to the reclaim queue tagged with the commit bubble's sequence
+number, and they return to their buddy allocator only after that bubble has
+passed the retire stage. Any key that could still reach such a block was
+accepted before the commit bubble, so it has left every table stage by then.
+
+This note records the rules that the RTL follows, the two Murphi models that
+check them, and the behaviour of the allocator and the reclaim queue.
+
+Rules
+-----
+
+The rules below are binding on the arbiter, the command executors, the reclaim
+queue and the allocators.
+
+1. There is one ordered queue for all requesters and memories. At most one
+   access is performed per cycle, because the head register is cleared in the
+   cycle its access is performed.
+2. A command may post its commit as soon as its fill writes are posted. The
+   queue order alone keeps every fill ahead of the commit at every key, so the
+   executor does not wait for the fills to be performed.
+3. ``min_seq`` only moves forward. While the queue is empty the arbiter sets
+   ``min_seq`` to the retired sequence number, but only when
+   ``seq_ge(retired, min_seq)``. A backward move lets an older bubble, still
+   short of a later-stage memory, perform the next command's access there.
+   For example, a route delete commits at the root (stage 4) in bubble B, and
+   the next command's next-hop write (stage 47) is then performed by a bubble
+   ahead of B. A key between the two sees the new next hop with the old route.
+4. The executor pushes a detached block only after the perf report of its
+   commit has arrived, and it tags the block with that report's sequence
+   number. A block pushed earlier, with a guessed number, is released while
+   keys ahead of the commit can still read it.
+5. The reclaim queue releases its head only once
+   ``seq_ge(fabric_retired_seq, entry seq)`` holds, and it releases in push
+   order. Pushes come in commit order, so no entry behind the head can be due
+   first.
+6. Sequence numbers are 16 bits wide and compared modulo 2**16. Every number
+   that is held (``min_seq``, the retired number, reclaim entries) must stay
+   within 2**15 bubbles of the newest bubble. The commit bubble of a waiting
+   entry is already in a pipeline that never stalls, so it retires within
+   ``StageRetire`` cycles, and a due head is refused by its allocator only
+   while the executor returns the blocks of an aborted insert. The reclaim
+   checker asserts both waits: at most 1,024 cycles for the commit bubble to
+   retire and at most 256 cycles of refusal.
+7. Performed-access reports and read responses have no backpressure. Every
+   requester takes them in the cycle they appear.
+8. The blocks of an aborted insert go straight back through the allocator's
+   free port, whose valid is held until ready. The executor finishes the
+   command only after its last free was taken, so a following allocation
+   always sees them.
+9. A waiting reclaim entry does not need to request bubbles, for the reason
+   given in rule 6. Counting a non-empty reclaim queue as pending maintenance
+   is safe, but it costs forced bubbles for about ``StageRetire`` cycles after
+   each command that detached a block.
+
+Models
+------
+
+Two models are kept in ``model/``. Both are checked with rumur and compiled
+with ``cc -O2 -mcx16``. Fields that a state does not use are undefined, which
+keeps the state count small.
+
+Slot pipeline model
+~~~~~~~~~~~~~~~~~~~
+
+``uaru_slot_pipeline.m`` runs the lookup pipeline cycle by cycle with two trie
+levels. Every cycle the parent level and the child level are accessed by the
+slots at their stages, the ordered queue head is performed if a bubble with
+``seq_ge(seq, min_seq)`` is at its memory's stage, the retire stage updates the
+retired number, the reclaim queue releases a due head, the executor takes one
+step, and the intake shifts in a key or a bubble.
+
+A command is finished once its commit is posted, so the next command may post
+behind it before the commit is performed. A detached block waits in the
+executor until the perf report of its commit gives the sequence number, and it
+is pushed in that cycle. An insert or a delete waits until the previous
+detached block has been pushed.
+
+.. list-table:: Size of the slot pipeline model
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Stages
+     - 0 to 5, parent level accessed at 1, child level at 4, retire at 5
+   * - Intake
+     - a key or a bubble every cycle, a forced bubble at phase 2 of 3 while
+       maintenance is pending, at most 2 keys in flight
+   * - Child bank
+     - 3 blocks of one word
+   * - Ordered queue, reclaim queue
+     - 2 entries and 1 entry
+   * - Sequence numbers
+     - modulo 16
+   * - Commands
+     - insert that copies the child block and commits at the parent, delete
+       that detaches the child block, and a table write that rewrites the
+       child word in place without a walk, each chosen freely whenever the
+       executor is idle
+
+The checks are:
+
+- Ownership. No key holds a pointer to a block that is free or being refilled,
+  no fill is written into a block that a key can reach, and the parent always
+  points to a live block.
+- Data. Each key's result equals the reference table after exactly the commits
+  performed ahead of it, which is also the rule of the commit point.
+- Order. The reference table is updated in perform order, so a fill performed
+  after its commit, or a table write performed ahead of an earlier command's
+  commit at a key, fails the data check.
+- Wrap. ``min_seq``, the retired number, a waiting detached block and every
+  reclaim entry stay within half the sequence range of the newest bubble.
+- Deadlock. From every reachable state the executor can return to idle with
+  both queues empty and no detached block waiting (a rumur liveness
+  property).
+
+Message model
+~~~~~~~~~~~~~
+
+``uaru_update_messages.m`` has no stages. A bubble performs the queue head as
+it enters a three-place pipeline, and a key records the blocks that the table
+reaches as it enters and may use them until it retires. The executor, the
+allocator and the reclaim queue exchange single-place messages: walk read,
+perf report, allocation request and response, two fill writes, commit, push,
+and free from either the executor or the reclaim queue on one port. An insert
+needs two blocks, so a failed second allocation aborts the insert and returns
+the first block. A message that arrives in a state that does not expect it is
+an error. The bank has 3 blocks, the reclaim queue 1 entry and the ordered
+queue 2, with sequence numbers modulo 8.
+
+The checks are ownership (no key and no table pointer reaches a free or fresh
+block, the allocator hands out only unreachable blocks, no block is freed
+twice), unexpected messages, an idle executor owning no block, and a liveness
+property that every block comes back. The agents in this model may wait
+without bound, which the hardware does not. Paths on which a held sequence
+number would fall half the range behind are therefore dropped by an
+``assume``, and the slot model checks that bound itself.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Blocks of more than one word, the buddy split and merge, and the delete
+  reserve. The allocator proofs and unit tests cover them.
+- More than two levels, the route result memory, the next-hop tables and
+  their stages. The stages of the RTL are further apart, which gives a
+  misordered access more room than the model does.
+- Read response delay. The executor sees a response in the cycle of the
+  access, which is earlier than the RTL and lets it act sooner.
+- The RTL numbers. The model forces a bubble every third cycle instead of
+  every eighth, and its stages are closer together, so that the state space
+  stays within the five-minute limit.
+- MEM_BARRIER, the scrubber and the other requesters, and completions.
+- The default route in the parent word. It is carried but no command in the
+  model changes it.
+
+Results
+~~~~~~~
+
+Both models were run with two threads on a shared machine under heavy load.
+
+.. list-table:: Model runs
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - Slot pipeline
+     - 2,377,509
+     - 14,265,054
+     - 163 s
+     - no error, liveness holds
+   * - Messages
+     - 270,520
+     - 1,138,360
+     - 8 s
+     - no error, liveness holds
+
+Each model has fault switches, all off in the committed files. Every switch
+was turned on once in a copy to see that a check fails.
+
+.. list-table:: Fault runs
+   :header-rows: 1
+
+   * - Model and switch
+     - Outcome
+   * - Slot, reclaim ignores the retired number
+     - a key holds a freed block
+   * - Slot, insert posts the commit ahead of the fill
+     - a fill is written into a block that keys reach
+   * - Slot, memories ignore ``min_seq``
+     - a key sees a table state that never existed
+   * - Slot, idle ``min_seq`` follows the retired number backwards
+     - a key sees a table state that never existed
+   * - Slot, a waiting reclaim entry requests no bubble
+     - no error in 2,546,680 states, which is rule 9
+   * - Messages, reclaim releases without the grace period
+     - a key holds a freed block
+   * - Messages, blocks pushed before the commit is reported
+     - unexpected commit report
+   * - Messages, an aborted insert keeps its block
+     - an idle executor owns a block
+
+The backward ``min_seq`` counterexample is the case of rule 3 at model size.
+An insert commits at the parent in bubble B and empties the queue, ``min_seq``
+falls back to the retired number, and a table write to the new child block,
+posted at once, is performed by a bubble ahead of B. A key between the two
+bubbles is behind the table write but ahead of the insert it depends on, so
+its result belongs to no table state.
+
+Tests that follow from these rules, for the top-level test plan:
+
+- A route delete followed at once by a next-hop write to the next hop of the
+  deleted route, under full traffic and with no other command queued, with
+  the commit-point check (rule 3, the backward ``min_seq`` counterexample).
+- An insert that aborts on its second allocation while the reclaim queue holds
+  due blocks of the same bank, then an insert that needs the aborted block
+  (rule 8).
+- More than 2**16 bubbles with no command, then a delete whose block must come
+  back (rule 6).
+
+Allocator
+---------
+
+Each trie bank from level 2 and the route result memory has one
+``uaru_buddy_alloc``. It hands out aligned blocks of 2**order words (order 0
+to 6) and keeps one delete reserve of every order.
+
+The bank is cut into super-blocks of 64 words. A private RAM holds one map
+word per super-block, with a bit per table word that is set while the word is
+handed out or held as a reserve. Seven summary bitmaps in flops hold, per
+order, which super-blocks contain a free block of that order whose buddy is
+not free. An allocation picks the smallest such order at or above the
+request, the lowest super-block through a two-level priority encoder, and the
+lowest such block in the map word, and it takes the first 2**order words of
+that block. A free clears the block's bits, which merges buddies by itself.
+
+.. list-table:: Allocator ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``alloc_engine_ready``
+     - out
+     - the map is initialized, ``Depth``/64 cycles after reset
+   * - ``engine_alloc_req_valid``, ``alloc_engine_req_ready``
+     - in, out
+     - allocation request, held until ready, one at a time
+   * - ``engine_alloc_req_order``, ``engine_alloc_req_reserve``
+     - in
+     - block order 0 to 6, and whether the reserve may be taken
+   * - ``alloc_engine_rsp_valid``, ``alloc_engine_rsp_ok``,
+       ``alloc_engine_rsp_addr``
+     - out
+     - one-cycle response, ok low for out of memory, address aligned to the
+       block size
+   * - ``engine_alloc_free_valid``, ``alloc_engine_free_ready``
+     - in, out
+     - a block comes back, held until ready
+   * - ``engine_alloc_free_addr``, ``engine_alloc_free_order``
+     - in
+     - the block, exactly as it was handed out
+   * - ``alloc_csr_free_words``
+     - out
+     - clear map words, which leaves the reserves out
+
+The rules for verification are:
+
+- An allocation with ``reserve`` low fails exactly when no aligned free block
+  of the requested order or larger exists outside the reserves.
+- With ``reserve`` high, the pool is used first. Only when it has no block of
+  that order is the order's reserve handed out, and only then can the request
+  fail for lack of a reserve.
+- A freed block refills the reserve of its own order if that reserve is gone,
+  and otherwise returns to the pool. A reserve is never refilled from the
+  pool, so a reserve that was taken stays missing until a block of its own
+  order is freed.
+- After reset the order-6 reserve is words 0 to 63, the reserves of orders 5
+  down to 0 sit at words 64, 96, 112, 120, 124 and 126, and word 127 is free.
+  ``Depth`` must therefore be a power of two of at least 128.
+- The response comes 6 cycles after the accepting edge (2 for a failure).
+  A free takes 4 cycles, or 1 when it refills a reserve. The ports are closed
+  for at most 5 cycles in a row after initialization.
+- A free offered in the same cycle as an allocation goes first, and
+  ``alloc_engine_req_ready`` is low in that cycle.
+
+Reclaim queue
+-------------
+
+``uaru_reclaim_queue`` is a FIFO of bank, address, order and commit sequence
+number. Its head is offered to the allocators in the first cycle in which
+``seq_ge(fabric_reclaim_retired_seq, head seq)`` holds, and push ready is low
+only while all ``Depth`` entries are full.
+
+Proofs and tests
+----------------
+
+Both units carry bound checkers whose assertions are one-expression clocked
+properties, so the same text runs in Verilator and in SymbiYosys. The formal
+runs assume the engine-side rules that simulation asserts (requests held until
+ready, orders up to 6, only owned blocks freed, pushes in commit order).
+
+- Allocator checker: no word is handed out twice, responses are aligned,
+  handed-out words, reserves and clear map words tile the bank, the summary
+  bitmaps match the map, the free-word count matches, failures and reserve
+  use follow the rules above, and the latency bounds hold. In simulation of
+  banks up to 4,096 words it keeps a shadow ownership map of the whole bank
+  and a copy of every map write. The formal runs follow one word, which the
+  solver picks freely and holds, with its map row, so the checks are proved
+  for every word. The exact free-word count needs the whole bank and is
+  checked in simulation only. Larger banks in simulation follow one fixed
+  word.
+- Reclaim checker: the release rule both ways, push ready and not empty, the
+  two waits of rule 6 (simulation only, because the formal runs leave the
+  engine and the fabric free), and one pushed entry at a time followed to the
+  output, which catches a lost, duplicated or reordered entry.
+
+.. list-table:: Formal runs
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - Engine
+     - Result
+   * - Reclaim queue
+     - ``Depth`` 4
+     - abc pdr, unbounded
+     - proved, 145 s
+   * - Allocator, bounded
+     - ``Depth`` 128
+     - smtbmc with bitwuzla, 12 cycles
+     - no failure, under 2 minutes
+   * - Allocator, prove
+     - ``Depth`` 256
+     - abc pdr, unbounded
+     - undecided after 26 minutes, which counts as a failure
+
+Twelve cycles cover reset, the map initialization and one allocation or two
+frees, which is short. A 20-cycle run was made once and found no failure in
+its first 19 cycles before the solver stalled on the last one for more than
+five minutes. Each formal run was also made on a copy with a planted fault (a
+release without the retired check, a dropped push, a repeated release, a wrong
+summary reset value) and failed as it should. A copy of the allocator whose
+freed blocks never refill a reserve failed the unit tests and the tiling
+assertion.
+
+The unit tests in ``dv/unit/alloc`` run random allocation and free sequences
+at ``Depth`` 128 and 256 against a Python model of the pool and the reserves
+(out of memory exactly when the model has no block, reserve behaviour, the
+free-word count, everything returned at the end), and random pushes,
+allocator backpressure and retire progress against the reclaim queue,
+including the sequence-number wrap and a full queue.
