@@ -139,6 +139,12 @@ Tests
      - small
      - The cases of the design review that the built blocks can show, listed below, and a prefix
        length sweep
+   * - ``test_top_gaps::test_gap[...]``
+     - small
+     - Single-bit errors in a trie node, a result word and a member slot corrected under traffic with
+       exact counts and log entries, a double-bit result word (LOOKUP_ERROR, an aborted ROUTE_MOD and
+       a repair), IPv6 routes /1 to /64 changed at full key rate, reset with CSR writes in flight,
+       key ``tready`` independent of the inputs within a cycle, and MEM_READ syndromes
 
 The review cases are:
 
@@ -211,12 +217,15 @@ is produced yet.
      - ``malformed_under_traffic``
    * - Reset with keys, results, commands and completions in flight, reset during init, CSR access in
        the first cycle after reset
-     - ``test_top_reset``
+     - ``test_top_reset``, ``gap_reset_csr_write``
+   * - Key ``tready`` independent of every input within a cycle
+     - ``gap_key_ready_independent``
    * - Trie bank and result memory exhausted, every route deleted from a full table
      - ``test_top_exhaust``
    * - Single-bit error corrected on lookup, double-bit error giving LOOKUP_ERROR and a log entry,
        double-bit error aborting a route command
-     - ``dr10_ecc_abort``, ``dr16_error_log``
+     - ``dr10_ecc_abort``, ``dr16_error_log``, ``gap_single_bit_errors``,
+       ``gap_double_bit_result_word``, ``gap_mem_read_syndrome``
    * - Delete that empties a node, insert covering longer prefixes, /0 added, modified and deleted
      - ``test_top_traffic``, ``test_top_exhaust``, ``dr01_large_copy``
 
@@ -239,5 +248,4 @@ These checks of the requirements have no test yet, mostly because the blocks are
   change moves only the flows whose member changed.
 - Counters, back-to-back hits on one counter and clear-on-read (use case 6).
 - The scrubber, MEM_INJECT, and scrubbing of corrected errors.
-- Single-bit errors in trie and result words (only next-hop words are planted with one flipped bit).
 - The coverage, formal and mutant targets.

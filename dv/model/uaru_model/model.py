@@ -417,7 +417,7 @@ class UaruModel:
         result = Result(tag=key.tag & 0xFFFF, flow_hash=flow_hash(key))
         if not bits(profile, 9, 9):
             result.status = RES_BYPASS
-            return Expectation(result, ignore=("match_len",), note="bypass")
+            return Expectation(result, note="bypass")
         vrf = bits(profile, 7, 0) if bits(profile, 8, 8) else key.vrf & 0xFF
         family = key.family & 1
         match = state.longest_match(vrf, family, key.lookup_addr())
@@ -466,7 +466,7 @@ class UaruModel:
     @staticmethod
     def _lookup_error(result):
         result.status = RES_LOOKUP_ERROR
-        return Expectation(result, ignore=("match_len",), note="lookup error")
+        return Expectation(result, note="lookup error")
 
     # COMMAND-ORDER QUERIES
     def route_present(self, vrf, family, length, prefix):

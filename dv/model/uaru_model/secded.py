@@ -41,14 +41,15 @@ def encode(data, width):
 def decode(data, check, width):
     """Check a stored word.
 
-    Returns (corrected data, syndrome, corrected flag, uncorrectable flag). The syndrome
-    is the recomputed check field XOR the stored one.
+    Returns (corrected data, syndrome, corrected flag, uncorrectable flag). Syndrome bits
+    r-1:0 are the recomputed Hamming bits XOR the stored ones, and bit r is the parity of
+    every stored bit.
     """
     r = hamming_bits(width)
     data &= (1 << width) - 1
     check &= (1 << (r + 1)) - 1
-    syndrome = encode(data, width) ^ check
     parity = (bin(data).count("1") + bin(check).count("1")) & 1
+    syndrome = ((encode(data, width) ^ check) & ((1 << r) - 1)) | (parity << r)
     if syndrome == 0:
         return data, 0, 0, 0
     if not parity:
