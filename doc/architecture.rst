@@ -91,8 +91,9 @@ the key number.
    * - 50 to 53
      - Result FIFO, ``tvalid`` at L = 53
 
-A memory's address is presented in its access stage and its corrected data is registered two cycles
-later. IPv4 keys pass levels 7 to 11 without a read, as does any key whose trie path has ended.
+A memory's address is presented in its access stage. Its stored word and syndrome are registered one
+cycle later, and the correction is applied in front of the user's logic, so corrected data is
+available at the start of the second cycle after the access. IPv4 keys pass levels 7 to 11 without a read, as does any key whose trie path has ended.
 
 Credits
 ~~~~~~~
@@ -116,8 +117,10 @@ Executors (the host table writer, the route engine, and later the ACL writer, co
 post requests to one queue in the fabric in posting order. The queue's head is broadcast to every
 memory with ``min_seq``, the sequence number of the bubble that performed the previous access. A
 memory performs the head when it names that memory and the slot in the memory's access stage is a
-bubble no older than ``min_seq``. The head is then removed in the same cycle, so no second bubble can
-perform it, and ``min_seq`` takes the performing bubble's number.
+bubble no older than ``min_seq``. The memory reports the access from a register in the next cycle, in
+which the fabric removes the head and ``min_seq`` takes the performing bubble's number. The memory does
+not perform in that cycle, so no second bubble can perform the head, and at most one access is
+performed every two cycles. The fabric treats its own barriers the same way.
 
 - Every command access, reads included, is performed in posting order, each in a bubble no older than
   the previous one. A key therefore sees a prefix of the write sequence at every memory, never a commit

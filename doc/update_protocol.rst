@@ -26,14 +26,16 @@ The rules below are binding on the arbiter, the command executors, the reclaim
 queue and the allocators.
 
 1. There is one ordered queue for all requesters and memories. At most one
-   access is performed per cycle, because the head register is cleared in the
-   cycle its access is performed.
+   access is performed every two cycles: a memory registers its done, the
+   arbiter pops the head on that registered done, and the memory does not
+   perform in the cycle after an access.
 2. A command may post its commit as soon as its fill writes are posted. The
    queue order alone keeps every fill ahead of the commit at every key, so the
    executor does not wait for the fills to be performed.
-3. ``min_seq`` only moves forward. While the queue is empty the arbiter sets
-   ``min_seq`` to the retired sequence number, but only when
-   ``seq_ge(retired, min_seq)``. A backward move lets an older bubble, still
+3. ``min_seq`` only moves forward. In every cycle with no performed access the
+   arbiter sets ``min_seq`` to the retired sequence number, but only when
+   ``seq_ge(retired, min_seq)``. This is safe with a head waiting too, because
+   every bubble still at a memory stage is newer than the retired one. A backward move lets an older bubble, still
    short of a later-stage memory, perform the next command's access there.
    For example, a route delete commits at the root (stage 4) in bubble B, and
    the next command's next-hop write (stage 47) is then performed by a bubble

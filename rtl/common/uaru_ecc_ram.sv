@@ -10,10 +10,10 @@ module uaru_ecc_ram #(
     input uaru_pkg::slot_t slot_s0,  // slot at the access stage
     input logic lookup_ram_rd_en_s0,  // only with slot_s0 a key
     input logic [AddrW-1:0] lookup_ram_addr_s0,
-    output logic [DataW-1:0] ram_lookup_data_s2,  // corrected, registered
+    output logic [DataW-1:0] ram_lookup_data_s2,  // stored word register, corrected after it
     output logic ram_lookup_err_s2,  // uncorrectable
     input uaru_pkg::maint_head_t fabric_ram_head,
-    output uaru_pkg::maint_done_t ram_fabric_done,  // zero unless performed this cycle
+    output uaru_pkg::maint_done_t ram_fabric_done,  // registered, the cycle after the access
     output uaru_pkg::maint_rsp_t ram_fabric_rsp,  // zero unless valid
     input uaru_pkg::init_bus_t fabric_ram_init,  // write a zero codeword at addr while active
     output uaru_pkg::ecc_event_t ram_fabric_ecc  // corrected/uncorrectable on any read
@@ -49,7 +49,12 @@ module uaru_ecc_ram #(
   assign head_mine_s0 = fabric_ram_head.valid && (head_req.mem == MemId) && !fabric_ram_init.active;
   assign slot_bubble_s0 = slot_is_bubble(slot_s0);
   assign slot_new_enough_s0 = seq_ge(slot_s0.seq, fabric_ram_head.min_seq);
-  assign maint_hit_s0 = head_mine_s0 && slot_bubble_s0 && slot_new_enough_s0;
+
+  // The arbiter pops the head on the registered done, so the head is still up
+  // in the cycle after the access. That cycle is masked to avoid performing the
+  // head twice.
+  assign maint_hit_s0 = head_mine_s0 && slot_bubble_s0 && slot_new_enough_s0 &&
+      !ram_fabric_done.valid;
 
   // An out-of-range access is performed without touching the array, so the
   // queue never waits on it. A read of it returns zero.
@@ -60,12 +65,23 @@ module uaru_ecc_ram #(
   assign lookup_read_s0 = lookup_ram_rd_en_s0 && !maint_hit_s0 && !fabric_ram_init.active;
   assign ram_read_s0 = lookup_read_s0 || (maint_read_s0 && maint_in_range_s0);
 
+  // DONE REGISTER
+  maint_done_t done_s0;
+
   always_comb begin
-    ram_fabric_done = '0;
+    done_s0 = '0;
     if (maint_hit_s0) begin
-      ram_fabric_done.valid   = 1'b1;
-      ram_fabric_done.seq     = slot_s0.seq;
-      ram_fabric_done.key_num = slot_s0.key_num;
+      done_s0.valid   = 1'b1;
+      done_s0.seq     = slot_s0.seq;
+      done_s0.key_num = slot_s0.key_num;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_fabric_done <= '0;
+    end else if (maint_hit_s0 || ram_fabric_done.valid) begin
+      ram_fabric_done <= done_s0;
     end
   end
 
@@ -152,13 +168,18 @@ module uaru_ecc_ram #(
     end
   end
 
-  // DECODE
+  // SYNDROME
+  // Only the syndrome and the error flags are computed in the cycle of the
+  // array read. The correction is applied after the register.
   logic [ DataW-1:0] stored_data_s1;
   logic [CheckW-1:0] stored_check_s1;
-  logic [ DataW-1:0] corrected_data_s1;
   logic [CheckW-1:0] syndrome_s1;
   logic              err_corr_s1;
   logic              err_uncorr_s1;
+  // The decoder's own correction is not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ DataW-1:0] unused_corrected_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // An out-of-range maintenance read sees an all-zero word
   assign {stored_check_s1, stored_data_s1} =
@@ -169,15 +190,21 @@ module uaru_ecc_ram #(
   ) u_dec (
       .data          (stored_data_s1),
       .check         (stored_check_s1),
-      .data_corrected(corrected_data_s1),
+      .data_corrected(unused_corrected_s1),
       .syndrome      (syndrome_s1),
       .corrected     (err_corr_s1),
       .uncorrectable (err_uncorr_s1)
   );
 
   // LOOKUP RESULT
+  logic [ DataW-1:0] lookup_stored_s2;
+  logic [CheckW-1:0] lookup_syndrome_s2;
+
   always_ff @(posedge clk) begin
-    if (lookup_read_s1) ram_lookup_data_s2 <= corrected_data_s1;
+    if (lookup_read_s1) begin
+      lookup_stored_s2   <= stored_data_s1;
+      lookup_syndrome_s2 <= syndrome_s1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,6 +217,8 @@ module uaru_ecc_ram #(
 
   // MAINTENANCE RESPONSE
   maint_rsp_t rsp_s1;
+  maint_rsp_t rsp_stored_s2;
+  logic       rsp_correct_s2;
 
   always_comb begin
     rsp_s1 = '0;
@@ -202,16 +231,44 @@ module uaru_ecc_ram #(
       rsp_s1.err_uncorr = err_uncorr_s1;
       rsp_s1.syndrome   = MaintCheckW'(syndrome_s1);
       rsp_s1.rcheck     = MaintCheckW'(stored_check_s1);
-      rsp_s1.rdata      = MaintDataW'(maint_raw_s1 ? stored_data_s1 : corrected_data_s1);
+      rsp_s1.rdata      = MaintDataW'(stored_data_s1);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_fabric_rsp <= '0;
-    end else if (maint_read_s1 || ram_fabric_rsp.valid) begin
-      ram_fabric_rsp <= rsp_s1;
+      rsp_stored_s2  <= '0;
+      rsp_correct_s2 <= 1'b0;
+    end else if (maint_read_s1 || rsp_stored_s2.valid) begin
+      rsp_stored_s2  <= rsp_s1;
+      rsp_correct_s2 <= maint_read_s1 && !maint_raw_s1;
     end
+  end
+
+  // CORRECTION
+  // A one-hot decode of the syndrome position and one XOR per data bit
+  localparam int unsigned HammingW = CheckW - 1;
+
+  logic [ DataW-1:0] lookup_flip_s2;
+  logic [ DataW-1:0] rsp_flip_s2;
+  logic [CheckW-1:0] rsp_syndrome_s2;
+
+  assign rsp_syndrome_s2 = rsp_stored_s2.syndrome[CheckW-1:0];
+
+  for (genvar i = 0; i < DataW; i++) begin : gen_correct
+    localparam logic [HammingW-1:0] Position = HammingW'(uaru_secded_pkg::data_position(i));
+
+    assign lookup_flip_s2[i] = lookup_syndrome_s2[HammingW] &&
+        (lookup_syndrome_s2[HammingW-1:0] == Position);
+    assign rsp_flip_s2[i] = rsp_correct_s2 && rsp_syndrome_s2[HammingW] &&
+        (rsp_syndrome_s2[HammingW-1:0] == Position);
+  end
+
+  assign ram_lookup_data_s2 = lookup_stored_s2 ^ lookup_flip_s2;
+
+  always_comb begin
+    ram_fabric_rsp = rsp_stored_s2;
+    ram_fabric_rsp.rdata = rsp_stored_s2.rdata ^ MaintDataW'(rsp_flip_s2);
   end
 
   // ECC EVENT

@@ -50,21 +50,42 @@ module uaru_maint_arbiter
   logic                        head_valid;
   maint_req_t                  head_req;
   logic       [BubbleSeqW-1:0] min_seq;
+  logic                        barrier_hit;
   logic                        barrier_done;
+  logic       [BubbleSeqW-1:0] barrier_seq;
+  logic       [   KeyNumW-1:0] barrier_key_num;
   logic                        head_performed;
   logic       [BubbleSeqW-1:0] done_seq;
   logic       [   KeyNumW-1:0] done_key_num;
 
-  // Memories report through ram_fabric_done. A barrier is performed here, by
-  // the first eligible bubble at stage 1.
-  assign barrier_done = head_valid && (head_req.mem == MEM_BARRIER) && slot_is_bubble(
+  // A barrier is performed here by the first eligible bubble at stage 1. Like
+  // a memory's done, it is registered and the next cycle is masked, because
+  // the head stays up until the registered done pops it.
+  assign barrier_hit = head_valid && (head_req.mem == MEM_BARRIER) && slot_is_bubble(
       intake_fabric_slot_s1
   ) && seq_ge(
       intake_fabric_slot_s1.seq, min_seq
-  );
+  ) && !barrier_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      barrier_done <= 1'b0;
+    end else if (barrier_hit || barrier_done) begin
+      barrier_done <= barrier_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (barrier_hit) begin
+      barrier_seq     <= intake_fabric_slot_s1.seq;
+      barrier_key_num <= intake_fabric_slot_s1.key_num;
+    end
+  end
+
+  // Every done seen here is a flop output, one cycle after the access
   assign head_performed = ram_fabric_done.valid || barrier_done;
-  assign done_seq = barrier_done ? intake_fabric_slot_s1.seq : ram_fabric_done.seq;
-  assign done_key_num = barrier_done ? intake_fabric_slot_s1.key_num : ram_fabric_done.key_num;
+  assign done_seq = barrier_done ? barrier_seq : ram_fabric_done.seq;
+  assign done_key_num = barrier_done ? barrier_key_num : ram_fabric_done.key_num;
 
   // QUEUE
   logic                         head_free;
@@ -112,9 +133,10 @@ module uaru_maint_arbiter
     if (head_load) head_req <= queue_empty ? post_req : queue_head;
   end
 
-  // The next access may use the bubble that performed this one, never an older
-  // one. Otherwise min_seq follows the retired bubble, which every bubble still
-  // at a memory stage is newer than, so the 16-bit compare never wraps.
+  // min_seq takes the performing bubble in the pop cycle, before the next head
+  // is up. The next access may use that bubble, never an older one. Otherwise
+  // min_seq follows the retired bubble, which every bubble still at a memory
+  // stage is newer than, so the 16-bit compare never wraps.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_seq <= '0;
@@ -148,7 +170,7 @@ module uaru_maint_arbiter
     end
   end
 
-  // Responses are already registered in the memories
+  // Responses come from registers in the memories behind a short correction
   assign fabric_req_rsp = ram_fabric_rsp;
 
   // RETIRED BUBBLE

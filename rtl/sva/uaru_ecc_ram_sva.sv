@@ -36,9 +36,23 @@ module uaru_ecc_ram_sva
 
   // MAINTENANCE PORT
   assert property (@(posedge clk) disable iff (!rst_n)
-    ram_fabric_done.valid |-> fabric_ram_head.valid && slot_is_bubble(
+    maint_hit_s0 |-> fabric_ram_head.valid && slot_is_bubble(
       slot_s0
   ));
+
+  // Done is registered, and the head still up in the next cycle is not performed again
+  assert property (@(posedge clk) disable iff (!rst_n)
+    maint_hit_s0 |=> ram_fabric_done.valid && ram_fabric_done.seq == $past(
+      slot_s0.seq
+  ) && ram_fabric_done.key_num == $past(
+      slot_s0.key_num
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) ram_fabric_done.valid |-> $past(
+      maint_hit_s0
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) ram_fabric_done.valid |-> !maint_hit_s0);
 
   assert property (@(posedge clk) disable iff (!rst_n)
     !ram_fabric_done.valid |-> ram_fabric_done == '0);

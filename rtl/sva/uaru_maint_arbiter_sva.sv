@@ -8,11 +8,13 @@ module uaru_maint_arbiter_sva
     input logic                           clk,
     input logic                           rst_n,
     input logic        [NumRequester-1:0] req_fabric_valid,
-    input maint_req_t                     req_fabric_req  [NumRequester],
+    input maint_req_t                     req_fabric_req       [NumRequester],
     input logic        [NumRequester-1:0] fabric_req_ready,
     input maint_head_t                    fabric_ram_head,
     input maint_done_t                    ram_fabric_done,
+    input logic                           barrier_hit,
     input logic                           barrier_done,
+    input slot_t                          intake_fabric_slot_s1,
     input logic                           head_performed,
     input logic        [  BubbleSeqW-1:0] done_seq,
     input logic                           post_valid,
@@ -33,9 +35,14 @@ module uaru_maint_arbiter_sva
       posted_total    <= 0;
       performed_total <= 0;
     end else begin
+      // Forget the last bubble once min_seq has moved past it, which happens
+      // only after it retired, so a long idle time cannot wrap the compare.
       if (head_performed) begin
         performed_any <= 1'b1;
         last_seq      <= done_seq;
+      end else if (performed_any && (fabric_ram_head.min_seq != last_seq) &&
+                   seq_ge(fabric_ram_head.min_seq, last_seq)) begin
+        performed_any <= 1'b0;
       end
       posted_total    <= posted_total + 32'(post_valid);
       performed_total <= performed_total + 32'(head_performed);
@@ -50,6 +57,24 @@ module uaru_maint_arbiter_sva
     ram_fabric_done.valid |-> fabric_ram_head.req.mem != MEM_BARRIER);
 
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_fabric_done.valid && barrier_done));
+
+  // A head is popped on the registered done, so two pops are never adjacent. The
+  // popped head was up unchanged in the cycle of its access.
+  assert property (@(posedge clk) disable iff (!rst_n) head_performed |-> $past(
+      fabric_ram_head.valid
+  ) && $stable(
+      fabric_ram_head.req
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_performed |=> !head_performed);
+
+  assert property (@(posedge clk) disable iff (!rst_n) barrier_hit |=> barrier_done && $past(
+      fabric_ram_head.req.mem
+  ) == MEM_BARRIER && done_seq == $past(
+      intake_fabric_slot_s1.seq
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) barrier_done |-> !barrier_hit);
 
   assert property (@(posedge clk) disable iff (!rst_n) head_performed |-> seq_ge(
       done_seq, fabric_ram_head.min_seq
@@ -95,16 +120,18 @@ module uaru_maint_arbiter_sva
 endmodule
 
 bind uaru_maint_arbiter uaru_maint_arbiter_sva u_uaru_maint_arbiter_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .req_fabric_valid(req_fabric_valid),
-    .req_fabric_req  (req_fabric_req),
-    .fabric_req_ready(fabric_req_ready),
-    .fabric_ram_head (fabric_ram_head),
-    .ram_fabric_done (ram_fabric_done),
-    .barrier_done    (barrier_done),
-    .head_performed  (head_performed),
-    .done_seq        (done_seq),
-    .post_valid      (post_valid),
-    .queue_count     (queue_count)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .req_fabric_valid     (req_fabric_valid),
+    .req_fabric_req       (req_fabric_req),
+    .fabric_req_ready     (fabric_req_ready),
+    .fabric_ram_head      (fabric_ram_head),
+    .ram_fabric_done      (ram_fabric_done),
+    .barrier_hit          (barrier_hit),
+    .barrier_done         (barrier_done),
+    .intake_fabric_slot_s1(intake_fabric_slot_s1),
+    .head_performed       (head_performed),
+    .done_seq             (done_seq),
+    .post_valid           (post_valid),
+    .queue_count          (queue_count)
 );

@@ -1,5 +1,6 @@
-"""uaru_ecc_ram against a cycle model: perform rule, done, responses two cycles after the
-access, raw access, lookup reads, ECC events and init."""
+"""uaru_ecc_ram against a cycle model: perform rule, done one cycle after the access, no
+access in the cycle after one, responses two cycles after the access, raw access, lookup
+reads, ECC events and init."""
 
 import random
 
@@ -58,6 +59,8 @@ class Bench:
         self.lookups = 0
         self.events = 0
         self.responses = 0
+        self.expected_done = 0  # registered done for the next cycle
+        self.masked = 0
 
     def idle_inputs(self):
         dut = self.dut
@@ -79,17 +82,22 @@ class Bench:
                                      if init_addr is not None else 0)
         await Timer(1, unit="ns")
 
-        # perform rule
-        hit = (head is not None and head["valid"] and init_addr is None
-               and MAINT_REQ.unpack(head["req"])["mem"] == MEM_ID
-               and slot["valid"] and not slot["key"] and seq_ge(slot["seq"], head["min_seq"]))
-        done = MAINT_DONE.unpack(int(dut.ram_fabric_done.value))
+        # perform rule, never in the cycle after an access
+        eligible = (head is not None and head["valid"] and init_addr is None
+                    and MAINT_REQ.unpack(head["req"])["mem"] == MEM_ID
+                    and slot["valid"] and not slot["key"]
+                    and seq_ge(slot["seq"], head["min_seq"]))
+        hit = eligible and not self.expected_done
+        if eligible and not hit:
+            self.masked += 1
+        done = int(dut.ram_fabric_done.value)
+        assert done == self.expected_done, (self.cycle, MAINT_DONE.unpack(done),
+                                            MAINT_DONE.unpack(self.expected_done))
+        self.expected_done = 0
         if hit:
-            assert done == {"valid": 1, "seq": slot["seq"], "key_num": slot["key_num"]}, (
-                self.cycle, done)
+            self.expected_done = MAINT_DONE.pack(valid=1, seq=slot["seq"],
+                                                 key_num=slot["key_num"])
             self.performed += 1
-        else:
-            assert int(dut.ram_fabric_done.value) == 0, (self.cycle, "done while not performed")
 
         # model the access of this cycle, results due two cycles later
         model = self.model
@@ -201,17 +209,22 @@ async def ecc_ram_directed(dut):
     await step(bench.bubble(seq=99), head=write)
     await step(bench.bubble(seq=100), head=write)
     assert bench.performed == 1
+    # the head is still up in the cycle after the access and is not performed again
+    await step(bench.bubble(seq=101), head=write)
+    assert bench.performed == 1 and bench.masked == 1
     # another memory's head and an invalid head are ignored
-    await step(bench.bubble(seq=101), head=head_of(100, mem=12, write=1, addr=7))
-    await step(bench.bubble(seq=102), head=head_of(100, valid=0, write=1, addr=7))
+    await step(bench.bubble(seq=102), head=head_of(100, mem=12, write=1, addr=7))
+    await step(bench.bubble(seq=103), head=head_of(100, valid=0, write=1, addr=7))
     assert bench.performed == 1
     await step(bench.key(), lookup_addr=7)
     await step(bench.key())
     await step(bench.key())
 
-    # reads through the maintenance port, corrected and raw
-    await step(bench.bubble(seq=103), head=head_of(100, requester=REQ_HOST, addr=7))
-    await step(bench.bubble(seq=104), head=head_of(100, requester=REQ_HOST, addr=7, raw=1))
+    # reads through the maintenance port, corrected and raw, each after a cycle
+    # without a head as the arbiter leaves it
+    await step(bench.bubble(seq=104), head=head_of(100, requester=REQ_HOST, addr=7))
+    await step(bench.key())
+    await step(bench.bubble(seq=106), head=head_of(100, requester=REQ_HOST, addr=7, raw=1))
     await step(bench.key())
     await step(bench.key())
 
@@ -220,19 +233,24 @@ async def ecc_ram_directed(dut):
     check = ref.encode(data, WIDTH)
     await step(bench.bubble(seq=110), head=head_of(
         105, requester=REQ_HOST, addr=20, write=1, raw=1, wdata=data ^ (1 << 5), wcheck=check))
+    await step(bench.key())
     await step(bench.bubble(seq=111), head=head_of(
         105, requester=REQ_HOST, addr=21, write=1, raw=1, wdata=data ^ 3, wcheck=check))
+    await step(bench.key())
     await step(bench.bubble(seq=112), head=head_of(
         105, requester=REQ_HOST, addr=22, write=1, raw=1, wdata=data, wcheck=check ^ 1))
+    await step(bench.key())
     for addr in (20, 21, 22):
         await step(bench.key(), lookup_addr=addr)
     await step(bench.bubble(seq=113), head=head_of(105, requester=REQ_SCRUB, addr=21, raw=1))
+    await step(bench.key())
     await step(bench.bubble(seq=114), head=head_of(105, requester=REQ_SCRUB, addr=20))
     await step(bench.key())
     await step(bench.key())
 
     # out-of-range accesses are performed without touching the array
     await step(bench.bubble(seq=120), head=head_of(115, addr=DEPTH + 5, write=1, wdata=5))
+    await step(bench.key())
     await step(bench.bubble(seq=121), head=head_of(115, addr=DEPTH + 5))
     await step(bench.key(), lookup_addr=DEPTH - 1)
     await step(bench.key())
@@ -244,6 +262,7 @@ async def ecc_ram_directed(dut):
     await step(bench.key())
     await step(bench.key())
     assert bench.performed == 11, bench.performed
+    assert bench.masked == 1, bench.masked
     assert bench.events == 5, bench.events
     assert bench.responses == 5, bench.responses
 
@@ -279,9 +298,10 @@ async def ecc_ram_random(dut):
                 write=int(write), raw=int(raw), wdata=data, wcheck=check)
         await bench.step(slot, lookup_addr=lookup if lookup is None else lookup % 40,
                          head=head)
-    dut._log.info("performed %d lookups %d responses %d events %d", bench.performed,
-                  bench.lookups, bench.responses, bench.events)
+    dut._log.info("performed %d masked %d lookups %d responses %d events %d", bench.performed,
+                  bench.masked, bench.lookups, bench.responses, bench.events)
     assert bench.performed > 600 and bench.lookups > 800 and bench.events > 100
+    assert bench.masked > 100
 
 
 async def random_cycles(bench, rng, count):
@@ -310,10 +330,12 @@ async def ecc_ram_reset_mid_traffic(dut):
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     await Timer(100, unit="ps")
+    assert int(dut.ram_fabric_done.value) == 0
     assert int(dut.ram_fabric_rsp.value) == 0
     assert int(dut.ram_fabric_ecc.value) == 0
     assert int(dut.ram_lookup_err_s2.value) == 0
     bench.model.pending = []
+    bench.expected_done = 0
     bench.idle_inputs()
     await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)

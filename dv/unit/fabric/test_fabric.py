@@ -78,7 +78,8 @@ class OrderBench:
         self.pipe = Pipeline(seq_start)
         self.offers = [None] * NUM_REQUESTER  # request held on each requester
         self.posted = []  # requests in posting order
-        self.performed = 0
+        self.performed = 0  # accesses popped from the head
+        self.in_flight = None  # (request, slot) performed last cycle, popped this cycle
         self.last_seq = None
         self.min_seq = 0
         self.retired_seq = 0
@@ -122,14 +123,15 @@ class OrderBench:
         dut.req_fabric_valid.value = valid
         dut.req_fabric_req_flat.value = flat
 
-        # head as registered at the last edge
+        # head as registered at the last edge. A performed head stays up for one more
+        # cycle, in which it is popped and must not be performed again.
         waiting = len(self.posted) - self.performed
         head = MAINT_HEAD.unpack(int(dut.fabric_ram_head.value))
         assert head["valid"] == int(waiting > 0), (self.cycle, "head valid", waiting)
         assert head["min_seq"] == self.min_seq, (self.cycle, head["min_seq"], self.min_seq)
         assert int(dut.fabric_intake_queue_busy.value) == int(waiting > 0), self.cycle
         performed = None
-        if waiting:
+        if waiting and self.in_flight is None:
             expected = self.posted[self.performed]
             assert MAINT_REQ.unpack(head["req"]) == expected, (self.cycle, "head out of order")
             if expected["mem"] == MEM_BARRIER:
@@ -140,10 +142,12 @@ class OrderBench:
             if slot and seq_ge(slot["seq"], self.min_seq):
                 performed = (expected, slot)
 
-        # memories report their access, the arbiter does barriers itself
-        if performed and performed[0]["mem"] != MEM_BARRIER:
-            dut.ram_fabric_done.value = MAINT_DONE.pack(valid=1, seq=performed[1]["seq"],
-                                                        key_num=performed[1]["key_num"])
+        # memories report their access from a register one cycle later, the arbiter
+        # does barriers itself
+        popping = self.in_flight
+        if popping and popping[0]["mem"] != MEM_BARRIER:
+            dut.ram_fabric_done.value = MAINT_DONE.pack(valid=1, seq=popping[1]["seq"],
+                                                        key_num=popping[1]["key_num"])
         else:
             dut.ram_fabric_done.value = 0
         rsp = self.rsp_due.pop(self.cycle, 0)
@@ -174,11 +178,6 @@ class OrderBench:
             if self.last_seq is not None:
                 assert seq_ge(slot["seq"], self.last_seq), (self.cycle, "older bubble")
             self.last_seq = slot["seq"]
-            self.performed += 1
-            self.min_seq = slot["seq"]
-            self.expect_perf = MAINT_PERF.pack(
-                valid=1, requester=request["requester"], write=request["write"],
-                commit=request["commit"], seq=slot["seq"], key_num=slot["key_num"])
             if request["mem"] == MEM_BARRIER:
                 self.barriers += 1
             elif not request["write"]:
@@ -186,8 +185,16 @@ class OrderBench:
                 self.rsp_due[self.cycle + 2] = MAINT_RSP.pack(
                     valid=1, requester=request["requester"], mem=request["mem"],
                     addr=request["addr"], rdata=request["wdata"] ^ 0x5A5A)
+        if popping:
+            request, slot = popping
+            self.performed += 1
+            self.min_seq = slot["seq"]
+            self.expect_perf = MAINT_PERF.pack(
+                valid=1, requester=request["requester"], write=request["write"],
+                commit=request["commit"], seq=slot["seq"], key_num=slot["key_num"])
         elif seq_ge(self.retired_seq, self.min_seq):
             self.min_seq = self.retired_seq
+        self.in_flight = performed
         retiring = self.pipe.bubble_at(RETIRE_STAGE)
         if retiring:
             self.retired_seq = retiring["seq"]
@@ -195,7 +202,8 @@ class OrderBench:
 
     async def drain(self, limit):
         for _ in range(limit):
-            if len(self.posted) == self.performed and not any(self.offers):
+            if (len(self.posted) == self.performed and not any(self.offers)
+                    and self.in_flight is None):
                 return
             await self.cycle_once(0.5, 0.0, 0.0)
         raise AssertionError(f"{len(self.posted) - self.performed} accesses never performed")

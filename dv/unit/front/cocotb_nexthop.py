@@ -227,9 +227,10 @@ class Bench:
         seq = done["seq"]
         assert seq in self.bubble_cycle, f"cycle {cycle}: done by unknown bubble {seq}"
         order = self.bubble_cycle[seq]
-        assert cycle - order == STAGE[op["mem"]] - INPUT_STAGE, (
+        # Done is registered, so it is seen the cycle after the access.
+        assert cycle - 1 - order == STAGE[op["mem"]] - INPUT_STAGE, (
             f"cycle {cycle}: mem {op['mem']} performed by a bubble at stage "
-            f"{INPUT_STAGE + cycle - order}")
+            f"{INPUT_STAGE + cycle - 1 - order}")
         assert done["key_num"] == self.sent[order]["slot_key_num"]
         assert (seq - self.min_seq) & 0x8000 == 0, "performed in an older bubble"
         self.min_seq = seq
@@ -238,7 +239,7 @@ class Bench:
             self.table.write(op["mem"], op["addr"], order, op["value"], op["error"])
         else:
             value, _ = self.table.read(op["mem"], op["addr"], order + 1)
-            self.expected_rsp[cycle + 2] = (op["mem"], op["addr"], value)
+            self.expected_rsp[cycle + 1] = (op["mem"], op["addr"], value)
 
     def check_rsp(self, cycle):
         rsp = S.unpack(S.MAINT_RSP, int(self.dut.nexthop_fabric_rsp.value))

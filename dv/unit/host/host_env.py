@@ -36,7 +36,7 @@ MEM_BARRIER = 63
 # Table depths of the full-size build, or of the small test build
 SMALL_BUILD = int(os.environ.get("UARU_SIZE_SMALL", "0"))
 if SMALL_BUILD:
-    TRIE_DEPTHS = [512, 256, 256, 512, 256, 256, 128, 128, 128, 128, 128]
+    TRIE_DEPTHS = [512, 256, 256, 512, 256, 256, 256, 256, 256, 256, 256]
     OTHER_DEPTHS = {11: 512, 12: 1024, 13: 128, 14: 2048}
 else:
     TRIE_DEPTHS = [512, 16384, 32768, 65536, 16384, 32768, 32768, 32768, 8192, 8192, 4096]

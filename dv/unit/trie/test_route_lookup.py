@@ -153,7 +153,7 @@ class Bench:
         self.min_seq = stage_slot_seq
         self.performed.append((done["key_num"], req))
         if not req["write"]:
-            self.expected_rsp[self.cycle + 2] = req
+            self.expected_rsp[self.cycle + 1] = req
 
     def check_rsp(self):
         rsp = MAINT_RSP.unpack(self.dut.route_fabric_rsp.value)
