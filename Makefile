@@ -53,6 +53,13 @@ formal:
 	mkdir -p build/formal
 	cd formal && sby -f -d ../build/formal/reclaim_queue uaru_reclaim_queue.sby prove
 	cd formal && sby -f -d ../build/formal/buddy_alloc_bmc uaru_buddy_alloc.sby bmc
+	cd formal/arbiter && sby -f -d ../../build/formal/maint_order_prove uaru_maint_order.sby prove
+	cd formal/arbiter && sby -f -d ../../build/formal/maint_order_cover uaru_maint_order.sby cover
+	cd formal/output && sby -f -d ../../build/formal/result_path_order uaru_result_path.sby order
+	cd formal/output && sby -f -d ../../build/formal/result_path_latency uaru_result_path.sby latency
+	cd formal/output && sby -f -d ../../build/formal/result_path_cover uaru_result_path.sby cover
+	cd formal/output && sby -f -d ../../build/formal/intake_ready_prove uaru_intake_ready.sby prove
+	cd formal/output && sby -f -d ../../build/formal/intake_ready_cover uaru_intake_ready.sby cover
 
 clean:
 	rm -rf build

@@ -4,3 +4,4 @@
 -f rtl/sva_trie.f
 -f rtl/sva_host.f
 -f rtl/sva_update.f
+rtl/sva/uaru_result_path_sva.sv

@@ -1,0 +1,313 @@
+Formal proofs
+=============
+
+We prove two parts of the block with SymbiYosys, because simulation reaches their worst cases
+rarely: the ordered maintenance queue, which decides when every table access is made, and the
+result path, which decides when every result leaves. Each proof runs the shipped RTL inside a small
+harness in ``formal/``. The harness models only what surrounds the unit. Every property in the
+tables below except the ``tready`` miter is also written as concurrent SVA in a bound checker that
+Verilator runs in the unit and top-level tests. The invariants that only help the induction have
+no such copy.
+
+Maintenance ordering
+--------------------
+
+The harness ``formal/arbiter/uaru_maint_order_formal.sv`` holds the real ``uaru_maint_arbiter`` and
+three real ``uaru_ecc_ram`` instances (MEM_TRIE_L1, MEM_ROUTE_RESULT and MEM_NEXT_HOP, 2 words of
+8 bits each). The rest of the pipeline is abstract:
+
+- Slots enter stage 1 every cycle as a key, a bubble or an empty slot, chosen freely. They are
+  numbered the way the key intake numbers them, with the full 16-bit ``seq``.
+- The slots move down a delay line to the retire stage, which is stage 8 here. The retire tap
+  feeds ``output_fabric_slot_retire``.
+- Each memory takes its access stage during reset, anywhere from 1 to 6, and no two memories share
+  one. A memory reports its access one cycle after it makes it (``ram_fabric_done`` is a
+  register), so its stage is at least two before the retire stage, as it is in the design.
+- Two requesters (REQ_HOST and REQ_ROUTE) post at random and hold an offer until it is taken.
+  Each request names one of the three memories or MEM_BARRIER. Its requester and a 3-bit running
+  count in the address bits make a tag, so the harness knows every outstanding access.
+
+The harness keeps a reference queue of the tags in posting order and the bubble that performed the
+previous access. That bubble is forgotten once it passes the retire stage, because every bubble
+still in flight is then newer, and a bubble number 2\ :sup:`15` or more behind would otherwise
+compare as newer.
+
+.. list-table:: Ordering properties
+   :header-rows: 1
+
+   * - Property
+     - Formal name
+     - Checker name
+     - Result
+   * - Each access is performed by a bubble no older than the one that performed the previous
+       access
+     - ``a_seq_order``
+     - ``a_seq_order``
+     - Proved
+   * - The performing bubble is no older than ``min_seq``
+     - ``a_seq_min``
+     - ``a_seq_min``
+     - Proved
+   * - Accesses are performed in posting order, each once
+     - ``a_post_order``
+     - ``a_post_order``
+     - Proved
+   * - No access is lost: posted minus performed equals the queue count plus the head
+     - ``a_none_lost``
+     - ``a_none_lost``
+     - Proved
+   * - A barrier at the head is performed by the next bubble at stage 1 and popped in the next
+       cycle
+     - ``a_live_stage1``
+     - ``a_live_barrier``
+     - Proved
+   * - The first bubble that enters stage 1 while the head waits performs it at the head's own
+       access stage at the latest
+     - ``a_live_later``
+     - ``a_live_bound`` (at the deepest access stage, 47)
+     - Proved
+   * - No bubble in flight that the ordering rule allows to perform the head is older than
+       ``min_seq``
+     - ``a_min_seq_window``
+     - ``a_min_seq_window``
+     - Proved
+
+The progress property is stated as a bound rather than as an eventuality. If the head is not
+performed by then, the bubble that should have performed it has passed its memory, which the
+proof rules out. With a bubble at least every K cycles, every access is therefore made within K
+plus its memory's access stage cycles of reaching the head and popped one cycle later, and the
+queue holds at most five.
+
+The simulation checker cannot see where a unit testbench places its memories (the fabric unit test
+draws them at random between stages 2 and 47), so its progress bound is the deepest access stage
+of any memory in the package rather than the head's own stage. The checker also asserts that the
+retire tap is the stage-1 slot delayed by 49 cycles, which the harness has by construction.
+
+The proof is by k-induction (``smtbmc`` with Bitwuzla, depth 4) and holds in every reachable
+state, including every position of the 16-bit wrap. The properties are immediate assertions, so
+that each is checked in the cycle it describes. The harness asserts, and proves, these invariants
+so that induction closes at that depth:
+
+- Bubble numbers run down the stages without gaps, and ``fabric_req_retired_seq`` is one below the
+  number carried at the retire stage.
+- While the previous performing bubble is in flight, ``min_seq`` equals its number. Afterwards
+  ``min_seq`` equals the retired number or trails it by one.
+- The head and the queue entries (read through the queue's pointers) match the reference queue in
+  order, and the queue count never exceeds 4.
+- The first bubble that entered behind a waiting head is in flight and no older than ``min_seq``.
+- A memory's registered done belongs to the head, names the bubble one stage past the memory, and
+  is all zero when not valid, since the done buses are collected by OR. The same holds for the
+  arbiter's registered barrier done at stage 2.
+
+A cover run (depth 24) reaches a full queue, a barrier, an access performed by the same bubble as
+the previous one, an access at each memory at a stage above 2, and a head that waits until the
+bubble behind it is one stage short of its memory.
+
+Result path
+-----------
+
+The harness ``formal/output/uaru_result_path_formal.sv`` joins the real ``uaru_key_intake`` and
+``uaru_result_out``. Stages 1 to 50 of the other units are a delay line that writes every key
+into the result FIFO at stage 50, as ``uaru_nexthop`` does. Key and result fields are tied off.
+The key port, the result port's ``tready``, the init done pulse and the maintenance pending input
+are free.
+
+Each stage of the delay line, continued to stage 53 (L), carries the key's 8-bit number and a
+clean flag, which is cleared by any cycle in which the result port stalls (``tvalid`` high and
+``tready`` low). A free input picks one key to watch. Its stage carries a mark, and the mark is the
+only result bit written into the FIFO. Because the watched key can be any key, a proof about it
+holds for every key, and the FIFO RAM only has to be followed one bit wide.
+
+.. list-table:: Result path properties
+   :header-rows: 1
+
+   * - Property
+     - Formal name
+     - Checker name
+     - Result
+   * - The result FIFO is never written while full
+     - ``a_no_overflow``
+     - ``a_no_overflow`` in the result output checker
+     - Proved
+   * - Keys accepted and not yet handed over never exceed L + 1
+     - ``a_outstanding``
+     - ``a_outstanding``
+     - Proved
+   * - The intake's credit count equals keys accepted minus results handed over
+     - ``a_credit_count``
+     - ``a_credit_count``
+     - Proved
+   * - Results leave in key order, each once (the watched result leaves exactly when its number
+       comes up)
+     - ``a_order``
+     - ``a_order``
+     - Proved
+   * - A key accepted in cycle t with no stall from t to t + L - 1 is next to leave, with
+       ``tvalid`` asserted, in cycle t + L
+     - ``a_latency``
+     - ``a_latency``
+     - Proved
+   * - ``s_key_axis_tready`` does not depend on any input in the same cycle
+     - ``a_ready_no_input_path``
+     - None, because a combinational path has no form in a cycle trace
+     - Proved
+
+A result cannot reach the head before stage 53, because it is written at stage 50 and read from
+the RAM one cycle later, so the latency property means exactly L. The simulation checker
+``uaru_result_path_sva`` is bound to ``uaru_top`` and checks the same properties from the key port
+to the result port, with the key tags that the testbench sends. It keeps a queue of outstanding
+tags for the order check and a 53-stage delay line for the latency check.
+
+The latency proof rests on one invariant per stage. For a clean key at stage s, let A be the number
+of results ahead of it that have not left, and let the gap be the number of idle head cycles that
+the FIFO's read pipeline still owes (0 to 2, from the head count, the pending read and the RAM
+count). Then the key leaves within its slack: A is below the head count and at most L - s, or A
+plus the gap is at most L - s. The other invariants are:
+
+- Key numbers run down the stages without gaps, and the keys older than stage 50 are exactly the
+  head, pending and RAM entries.
+- The credit count is keys accepted minus results handed over, and ``tready`` implies a credit
+  count of at most L and init done.
+- With fewer than two head entries, or one without a pending read, the RAM holds at most one
+  result.
+- The watched key's mark sits in exactly the head register, pending read or RAM word that its
+  number says.
+- A result is in the RAM at stage 51 and no further than the pending read at stage 52.
+
+The job has two proof tasks. ``order`` proves every property and invariant except the latency
+ones. ``latency`` proves the slack invariants, the stage 51 and 52 invariants and ``a_latency``,
+and takes the invariants that ``order`` proves as assumptions. That is sound, because ``order``
+assumes nothing of them, and it keeps each run within the time limit.
+
+The ``tready`` property is a miter in ``formal/output/uaru_intake_ready_formal.sv``. Two copies of
+the intake see the same inputs until a free probe cycle, from which copy B sees other inputs.
+Their ``tready`` must agree in the probe cycle.
+
+Cover runs (depth 60) reach a full credit count (L + 1 outstanding) at step 57, a clean key leaving
+at L at step 56 and the watched result leaving at step 57. A key that returns to latency L after a
+stall needs more than 110 cycles from reset, and a cover run that deep did not finish in 15
+minutes, so no cover trace shows that case. The unbounded proof covers it, and the top-level
+checker sees it in the backpressure tests.
+
+Runs
+----
+
+Every job runs from its own folder in ``formal/`` with a work folder under ``build/formal``. A
+run that fails, stays undecided or passes the 300 s limit set in the job makes ``make formal``
+fail. The times below were measured on a shared machine under heavy load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job and task
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``uaru_maint_order.sby prove``
+     - smtbmc Bitwuzla, k-induction
+     - 4
+     - Proved, unbounded
+     - 25 s
+   * - ``uaru_maint_order.sby cover``
+     - smtbmc Yices
+     - 24
+     - All 7 covers reached by step 8
+     - 8 s
+   * - ``uaru_result_path.sby order``
+     - smtbmc Bitwuzla, k-induction
+     - 2
+     - Proved, unbounded
+     - 181 s
+   * - ``uaru_result_path.sby latency``
+     - smtbmc Bitwuzla, k-induction
+     - 2
+     - Proved, unbounded
+     - 123 s
+   * - ``uaru_result_path.sby cover``
+     - smtbmc Bitwuzla
+     - 60
+     - All 3 covers reached by step 57
+     - 92 s
+   * - ``uaru_intake_ready.sby prove``
+     - smtbmc Yices, k-induction
+     - 2
+     - Proved, unbounded
+     - 6 s
+   * - ``uaru_intake_ready.sby cover``
+     - smtbmc Yices
+     - 12
+     - Cover reached at step 3
+     - 6 s
+
+The depth of a prove task is the induction depth, and every proof holds for traces of any length.
+The cover depths only bound how far the cover runs look.
+
+The bound checkers ran in Verilator with the fabric unit tests (arbiter ordering, upstream after
+downstream, the 16-bit wrap and reset in mid-traffic) and with the top-level smoke and route
+change tests. Every assertion held.
+
+We checked that the proofs can fail by running them on planted copies of the RTL, never on the
+shipped files. A BMC run from reset finds each of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - First failing assertion
+     - Step
+   * - ``min_seq`` follows the retired bubble even while the previous performing bubble is in
+       flight
+     - ``a_seq_order``
+     - 7
+   * - The head register takes the queue output and the posted request the wrong way round
+     - ``a_post_order``
+     - 4
+   * - The memory wrapper ignores ``min_seq``
+     - ``a_seq_min`` and ``a_seq_order``
+     - 6
+   * - The memory wrapper no longer masks the cycle after its access
+     - ``a_post_order``
+     - 5
+   * - The intake allows L + 1 keys outstanding before it drops ``tready``
+     - ``h_ready_credit``
+     - 56
+   * - The result output reads the RAM with three head entries taken
+     - ``h_head_bound``
+     - 57
+   * - ``tready`` follows ``output_intake_release`` combinationally
+     - ``a_ready_no_input_path``
+     - 2
+
+For the four ordering faults the invariants were removed from the BMC run, so that a property
+of the tables above fails first. In simulation, the top-level smoke test built with the intake
+fault and without the intake's own checker stops on ``a_outstanding`` of
+``uaru_result_path_sva``.
+
+Limits
+------
+
+- The ordering harness has three memories, two requesters and a retire stage of 8, not 50. The
+  arbiter has no parameter for the pipeline depth and sees only the stage-1 and retire taps, so
+  the depth changes how many bubbles are in flight, not the interleavings. The same proof passed
+  by hand with a retire stage of 16 (72 s). At 50 it did not finish within 300 s, so that size is
+  not claimed.
+- The memories never see an active init bus. A memory does not perform the head while init is
+  active, so the progress bound holds only once init is done.
+- The result path job is the slowest. Its ``order`` task took 181 s of its 300 s limit here, so a
+  slower machine may time it out, which fails the run.
+- The result path harness replaces the lookup units with a delay line, so it proves the credit rule
+  and the FIFO, not the stage timing of the lookup units. The top-level checker
+  (``uaru_result_path_sva``) checks the same latency on the real pipeline in simulation.
+- The ``tready`` miter covers the intake alone. The result output's ``tvalid`` is a register too,
+  but no proof covers it.
+
+Allocator and reclaim queue
+---------------------------
+
+The buddy allocator and the reclaim queue have their own proofs in ``formal/uaru_buddy_alloc.sby`` and
+``formal/uaru_reclaim_queue.sby``. The update protocol note lists their properties and results. The
+reclaim queue is proved unbounded with ``abc pdr`` at a depth of 4 entries. The allocator has only a
+bounded check of 12 cycles at 128 words, because its unbounded proof at 256 words was still undecided
+after 26 minutes, which counts as a failure and is listed as a known issue. ``make formal`` runs every
+job above except that undecided one.
