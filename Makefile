@@ -8,7 +8,7 @@ SVA_F      := rtl/sva.f
 WAIVERS    := rtl/lint/verilator_waivers.vlt
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint elab test venv model formal clean
+.PHONY: all ci lint elab test venv model formal synth pnr clean
 
 all: ci
 
@@ -60,6 +60,30 @@ formal:
 	cd formal/output && sby -f -d ../../build/formal/result_path_cover uaru_result_path.sby cover
 	cd formal/output && sby -f -d ../../build/formal/intake_ready_prove uaru_intake_ready.sby prove
 	cd formal/output && sby -f -d ../../build/formal/intake_ready_cover uaru_intake_ready.sby cover
+
+# SYNTHESIS AND LAYOUT
+# The stock OpenROAD flow in FLOW_HOME, outside CI. Results land in build/syn.
+ORFS      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+PNR_UNITS = uaru_result_out uaru_key_intake uaru_nexthop uaru_fabric uaru_host_if uaru_route_engine uaru_route_lookup
+
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
+	$(ORFS) UARU_SIZE=full synth
+	$(ORFS) UARU_SIZE=full run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=synth_report
+	cat build/syn/synth_full_report.txt
+
+pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
+	set -e; for unit in $(PNR_UNITS); do \
+	  $(ORFS) UARU_SIZE=small UARU_UNIT=$$unit finish; \
+	  $(ORFS) UARU_SIZE=small UARU_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check; \
+	done
+	$(ORFS) UARU_SIZE=small synth
+	iverilog -g2012 -s uaru_gate_reset_tb -o build/syn/gate_reset.vvp build/syn/results/asap7/uaru/small/1_2_yosys.v \
+	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
+	  dv/models/*.sv syn/uaru_gate_reset_tb.sv
+	vvp -n build/syn/gate_reset.vvp | tee build/syn/gate_reset.log
+	grep -q '^PASS' build/syn/gate_reset.log
 
 clean:
 	rm -rf build

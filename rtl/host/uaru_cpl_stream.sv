@@ -110,7 +110,7 @@ module uaru_cpl_stream
   assign head = header_q[read_ptr_q];
   assign head_last = (beat_q == head.beats - 1'b1) || (head.beats == '0);
   assign m_cpl_axis_tvalid = (used_q != '0) && retired_q[read_ptr_q];
-  assign m_cpl_axis_tlast = head_last;
+  assign m_cpl_axis_tlast = m_cpl_axis_tvalid && head_last;
   assign beat_fire = m_cpl_axis_tvalid && m_cpl_axis_tready;
   assign pop = beat_fire && head_last;
 

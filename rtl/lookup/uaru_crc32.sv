@@ -61,6 +61,19 @@ module uaru_crc32
     return mask;
   endfunction
 
+  // Row b holds the message bits whose lone CRC has bit b set. The CRC is
+  // linear, so each hash bit is the parity of its row of the message.
+  function automatic logic [HashW-1:0][MsgW-1:0] crc_rows();
+    logic [HashW-1:0][MsgW-1:0] rows;
+    logic [HashW-1:0] column;
+    for (int i = 0; i < MsgW; i++) begin
+      column = crc_linear(MsgW'(1) << i);
+      for (int b = 0; b < HashW; b++) rows[b][i] = column[b];
+    end
+    return rows;
+  endfunction
+
+  localparam logic [HashW-1:0][MsgW-1:0] CrcRows = crc_rows();
   localparam logic [HashW-1:0] Ipv4Offset = crc_offset(Ipv4MsgBytes);
   localparam logic [HashW-1:0] Ipv6Offset = crc_offset(Ipv6MsgBytes);
 
@@ -99,7 +112,10 @@ module uaru_crc32
   for (genvar part = 0; part < NumPart; part++) begin : g_part
     localparam logic [MsgW-1:0] Mask = part_mask(part);
 
-    assign partial_s1[part] = crc_linear(message_s1 & Mask);
+    for (genvar hash_bit = 0; hash_bit < HashW; hash_bit++) begin : g_bit
+      localparam logic [MsgW-1:0] Row = CrcRows[hash_bit] & Mask;
+      assign partial_s1[part][hash_bit] = ^(message_s1 & Row);
+    end
 
     always_ff @(posedge clk) begin
       if (intake_crc_valid_s1) partial_s2[part] <= partial_s1[part];

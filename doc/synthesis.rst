@@ -1,0 +1,240 @@
+Synthesis and timing
+====================
+
+We synthesize and lay out Uaru-LPM with the stock OpenROAD flow on ASAP7, using the flow where it is
+installed and keeping only the design configuration in the repository. The configuration is
+``syn/config.mk`` and the constraints are ``syn/constraint.sdc``. Every run writes its results, logs,
+objects and reports under ``build/syn``.
+
+Flow setup
+----------
+
+- The design files are the shipped build, expanded from ``rtl/uaru.f``. The SystemVerilog front end is
+  slang, which the flow calls with ``SYNTHESIS`` defined, so the SRAM wrappers build every array above
+  4,096 bits from ASAP7 fakeram and fakeregfile macro tiles and keep smaller arrays as flops.
+- Yosys runs with ``-noabc`` in its generic script and an empty adder map. ABC maps to the RVT cells
+  with the 2,500 ps period read from the SDC.
+- Timing is checked at two corners: WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). Synthesis maps
+  to WC. The macro Liberty files have only a typical corner (0.7 V, 25 C), so the macros have the same
+  timing at both corners.
+- ``UARU_SIZE`` selects the full tables (``full``, the shipped build) or the ``UARU_SIZE_SMALL`` tables
+  (``small``). ``UARU_UNIT`` builds one unit module instead of ``uaru_top`` from the same configuration
+  and SDC, for a layout unit by unit. The next-hop unit and the key intake are floorplanned at 20 %
+  utilization instead of 30 %, because the 2048x39 macros of the first are taller than the smaller
+  core and the 2,872 pins of the second do not fit on its edge.
+
+Constraints
+-----------
+
+There is one clock, ``clk``, at 2,500 ps (400 MHz). The ports are timed against a virtual clock of the
+same period with a source latency of 100 ps, which stands for the clock tree of the neighbour that
+launches and captures them. Without it a port path would see our own tree at one end only, and every
+input that feeds a macro directly would need about 100 ps of hold buffering that the real neighbour
+does not need. The latency is a source latency because the flow propagates all clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Value
+     - Reason
+   * - Input, maximum
+     - 500 ps
+     - 20 % of the period for the neighbour's clock to output and wire
+   * - Input, minimum
+     - 20 ps
+     - Fast-corner clock to output of a neighbour flop
+   * - Output, maximum
+     - 500 ps
+     - 20 % of the period for the neighbour's wire and setup
+   * - Output, minimum
+     - -10 ps
+     - 10 ps hold time at the receiving flop
+
+Inputs are driven by a ``BUFx2`` and outputs carry 4 fF. The only timing exception is a false path from
+``rst_n`` in the ``uaru_top`` build. At the top, ``rst_n`` reaches nothing but the asynchronous clear of
+the two-flop reset synchronizer (``uaru_reset_sync``), and the release is resampled on ``clk``, so the
+timing of ``rst_n`` to ``clk`` does not matter. A unit built alone receives its reset from that
+synchronizer, so there ``rst_n`` is timed like a data input.
+
+Running it
+----------
+
+``make synth`` synthesizes the full-size build and writes ``build/syn/synth_full_report.txt`` with the
+cell and macro counts, the area and the worst setup paths at WC. The report is taken before placement,
+when the reset and enable nets are still unbuffered, so recovery and removal checks on the reset pins
+are left out and only data pins are timed.
+
+``make pnr`` takes each unit of the small build through the whole flow (floorplan, placement, clock
+tree, routing and extraction) and then checks it with ``syn/pnr_check.tcl``: no unrouted signal net,
+no violation in the router DRC report, and no negative setup or hold slack at WC or BC with the
+extracted parasitics. A missing report counts as a failure. It then simulates the synthesized small
+netlist from X in Icarus (``syn/uaru_gate_reset_tb.sv``, with the macro models of ``dv/models``) and
+requires every control output to be known in the 200 cycles after reset. Both targets run outside CI.
+
+The whole design is laid out unit by unit because the small build is still far above 40,000 cells: the
+logic and the flop arrays do not shrink with the tables, only the number of macro tiles does. The glue
+in ``uaru_top`` (reset synchronizer and the OR of the maintenance returns) is not in any unit layout.
+
+Results
+-------
+
+Everything below was run with the flow above on an earlier state of the RTL, with the SECDED mask
+change described under "RTL changes made" applied, because without it the full build does not get
+through elaboration in reasonable time. The CRC change was applied only where a row says so. The RTL
+has since taken the CRC, SECDED and completion ``tlast`` changes, and the memory wrapper now applies
+the SECDED correction after the read register and registers the maintenance done. None of the runs
+below has been repeated on that RTL.
+
+Elaboration time
+~~~~~~~~~~~~~~~~
+
+The slang front end took more than 12 minutes and 19 GB on the shipped build before the elaboration
+run was stopped. Read alone, every unit elaborates in under 7 s except ``uaru_route_lookup``, which did
+not finish in 7 minutes. The cause is in ``uaru_secded_enc`` and ``uaru_secded_dec``, which call
+``hamming_mask(j)``, ``parity_mask()`` and ``data_position(i)`` from continuous assignments. The front
+end then builds the loops of these functions as logic in every instance instead of evaluating them once,
+and a 224-bit trie word costs about half a million loop steps per encoder and decoder pair. With each
+call moved into a ``localparam`` of its generate block, a 224-bit pair elaborates in 1.4 s instead of
+55 s, and the whole design in 19 s and 330 MB. A Yosys SAT miter proved the changed 224-bit pair equal
+to the original.
+
+Size
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Standard cells
+     - Cell area (um2)
+     - Macros
+     - Macro area (um2)
+   * - Small, ``uaru_top``
+     - 240,731
+     - 33,993
+     - 39
+     - 39,277
+   * - Full, ``uaru_top``
+     - not finished
+     - not finished
+     - 1,026
+     - 3,376,770
+
+The full-size synthesis (``make synth``) elaborated and went through the generic Yosys passes, but its
+ABC mapping had not finished when this note was written, so its cell count, area and timing are not
+given here. The full build uses 992 fakeram7_2048x39, 30 fakeram7_128x64, 2 fakeram7_256x256 and 2
+fakeregfile_64x64 tiles (counted after elaboration, area from the LEF sizes). The small build uses 21 fakeram7_128x64, 8
+fakeram7_256x256, 6 fakeram7_256x32, 2 fakeram7_2048x39 and 2 fakeregfile_64x64.
+
+Setup before placement
+~~~~~~~~~~~~~~~~~~~~~~
+
+Worst setup slack at WC on data pins, from ``syn/synth_report.tcl`` on the synthesized netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Standard cells
+     - Macros
+     - Worst setup slack
+     - Worst path
+   * - Small, ``uaru_top``
+     - 240,731
+     - 39
+     - -2,077.7 ps
+     - Flow hash, ``u_key_intake.src_addr_s1`` to ``u_crc32.partial_s2``
+   * - Small, ``uaru_key_intake``
+     - 12,634
+     - 0
+     - -1,836.0 ps
+     - Flow hash, as above
+   * - Small, ``uaru_key_intake`` with the CRC change
+     - 8,664
+     - 0
+     - +1,305.5 ps
+     - ``s_key_axis_tvalid`` to the key counter
+   * - Small, ``uaru_nexthop``
+     - 9,281
+     - 3
+     - +733.7 ps
+     - ``fabric_ram_head`` through the bubble sequence compare to ``nexthop_fabric_done``
+   * - Small, ``uaru_fabric``
+     - 34,911
+     - 0
+     - +1,198.7 ps
+     - ``fabric_req_ready`` output
+   * - Small, ``uaru_host_if``
+     - 28,383
+     - 0
+     - +1,169.6 ps
+     - ``intake_csr_key_accepted`` to the 64-bit key counter
+   * - Small, ``uaru_result_out``
+     - 2,092
+     - 2
+     - +1,332.6 ps
+     - ``m_result_axis_tready`` to ``output_intake_release``
+
+In the small ``uaru_top`` all 128 failing endpoints are the ``partial_s2`` flops of the flow hash
+(``uaru_crc32``), with a total negative slack of -156.6 ns. Every other path has positive slack before
+placement. A unit path from an input to an output is timed with both port budgets, which is harsher than
+the same path inside ``uaru_top``.
+
+Layout
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (small build)
+     - Result
+   * - ``uaru_result_out``
+     - Passed: every net routed, no router DRC violation, worst setup slack +1,116.1 ps (WC) and
+       +1,290.2 ps (BC), worst hold slack +14.9 ps (WC) and +14.2 ps (BC), 139 hold buffers
+   * - ``uaru_key_intake`` (with the CRC change)
+     - Clock tree done with no setup violation and 269 hold buffers, detailed routing not finished when
+       this note was written
+   * - ``uaru_nexthop``
+     - Clock tree done with no setup violation and 942 hold buffers, detailed routing not finished when
+       this note was written
+   * - ``uaru_fabric``, ``uaru_host_if``, ``uaru_route_engine``, ``uaru_route_lookup``
+     - Not run
+
+Reset from X
+~~~~~~~~~~~~
+
+The small ``uaru_top`` netlist was simulated in Icarus from X with the ASAP7 RVT cell
+models and the macro models. Every control output is known from the first cycle after reset except
+``m_cpl_axis_tlast``, which stays X for all 200 cycles, so the check fails. The port drives it from
+``head.beats`` of the completion header array in ``uaru_cpl_stream``, which is not reset. It is
+harmless on the wire while ``m_cpl_axis_tvalid`` is low, but the requirement covers every control
+output.
+
+RTL changes made
+~~~~~~~~~~~~~~~~
+
+- ``uaru_crc32``, stage 1. ``crc_linear`` is written as a bit-serial shift loop and called on the
+  masked message in a continuous assignment. Synthesis keeps the data-dependent steps as a chain of about
+  75 XOR cells (4.3 ns at WC against 2.5 ns). The fix keeps the function but uses it only at
+  elaboration: a ``localparam`` table ``CrcRows`` holds, for every hash bit, the message bits whose lone
+  CRC sets that bit, and each partial hash bit becomes ``^(message_s1 & (CrcRows[bit] & Mask))``, a
+  balanced XOR tree of about 7 levels. The two stages stay as they are. With it the key intake has a
+  worst slack of +1,305 ps and 8,664 cells instead of 12,634. A Verilator run of the old and new
+  modules on the zero message and every one-bit message of both families (994 comparisons) found no
+  difference, and both are affine in the message, so they are equal.
+- ``uaru_secded_enc`` and ``uaru_secded_dec``: the ``localparam`` change above (elaboration time only,
+  no change in logic).
+- ``uaru_cpl_stream``: drive ``m_cpl_axis_tlast`` as ``m_cpl_axis_tvalid && head_last``, or reset the
+  ``beats`` field of the header array, so that the output is known out of reset.
+
+Not run
+~~~~~~~
+
+- A layout of ``uaru_top`` as a whole, because the small build has 240,000 cells and the machine has
+  24 GB. The units were laid out instead, and the glue in ``uaru_top`` was not.
+- The layouts of ``uaru_fabric``, ``uaru_host_if``, ``uaru_route_engine`` and ``uaru_route_lookup``, and
+  the end of the key intake and next-hop layouts.
+- The timing of the full-size build, and any timing of the full-size tables with their row multiplexers
+  after placement.
+- A top-level test on the synthesized netlist. Only the reset check above was simulated.

@@ -1,0 +1,64 @@
+# BUILD SELECTION
+# UARU_SIZE is full or small (the UARU_SIZE_SMALL tables). UARU_UNIT names the
+# module built, uaru_top or one unit of it for a layout unit by unit.
+UARU_SIZE ?= full
+UARU_UNIT ?= uaru_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UARU_UNIT)
+export DESIGN_NICKNAME = uaru
+
+# REPOSITORY AND BUILD FOLDERS
+UARU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+export WORK_HOME = $(UARU_ROOT)/build/syn
+ifeq ($(UARU_UNIT),uaru_top)
+export FLOW_VARIANT = $(UARU_SIZE)
+else
+export FLOW_VARIANT = $(UARU_SIZE)_$(UARU_UNIT)
+endif
+export TMPDIR = /tmp
+
+# SOURCES
+# The .f lists nest one level (rtl/uaru.f names the unit lists), so each -f line is expanded in place.
+UARU_FILES := $(shell cd $(UARU_ROOT) && awk '$$1 == "-f" { while ((getline line < $$2) > 0) if (line != "") print line; next } NF { print $$1 }' rtl/uaru.f)
+export VERILOG_FILES = $(addprefix $(UARU_ROOT)/,$(UARU_FILES))
+export SDC_FILE = $(UARU_ROOT)/syn/constraint.sdc
+
+ifeq ($(UARU_SIZE),small)
+export VERILOG_DEFINES = -D UARU_SIZE_SMALL
+endif
+
+# SYNTHESIS
+# The flow passes -D SYNTHESIS to slang, which selects the macro tiles in the SRAM wrappers.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --unroll-limit=1000000
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# MACROS
+UARU_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(UARU_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UARU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The macro Liberty files have one typical corner, so they are read for both.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# The next-hop unit has 2048x39 macros taller than a core at 30 percent, and
+# the key intake has more pins than that core has room for on its edge.
+ifneq ($(filter $(UARU_UNIT),uaru_nexthop uaru_key_intake),)
+export CORE_UTILIZATION ?= 20
+else
+export CORE_UTILIZATION ?= 30
+endif
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
