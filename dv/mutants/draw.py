@@ -66,7 +66,7 @@ UNITS = {
         "rtl/update/uaru_route_engine.sv": "dv/unit/update/test_route_engine.py::test_route_engine",
     },
     "alloc": {
-        "rtl/update/uaru_buddy_alloc.sv": "dv/unit/alloc/test_alloc.py::test_buddy_alloc[128]",
+        "rtl/update/uaru_buddy_alloc.sv": "dv/unit/alloc/test_alloc.py::test_buddy_alloc[256]",
         "rtl/update/uaru_reclaim_queue.sv": "dv/unit/alloc/test_alloc.py::test_reclaim_queue",
     },
 }
@@ -409,8 +409,22 @@ def op_bitwise(code, spans, kind, condition):
     return replace(code, match.start(), match.end(), swap[match.group(1)])
 
 
+def enum_names():
+    """Names declared with an enum type, which Verilator refuses to assign '0."""
+    names = set()
+    for path in (REPO / "rtl").rglob("*.sv"):
+        names.update(re.findall(r"\b\w+_e\s+(\w+)\s*[;,\[]", path.read_text()))
+    return names
+
+
+ENUM_NAMES = enum_names()
+
+
 def op_stuck_zero(code, spans, kind, condition):
     if not spans:
+        return None
+    target = re.split(r"[.\s]", target_name(code).split("[")[0])[-1] if target_name(code) else ""
+    if target in ENUM_NAMES:
         return None
     low, high = spans[-1]
     text = code[low:high]
@@ -489,7 +503,7 @@ def shuffled(items, seed):
     return [items[int(index)] for index in order]
 
 
-def draw(units, per_kind, taken, first_id):
+def draw(units, per_kind, taken, first_id, kinds=("control", "datapath")):
     pools = {}
     for unit in units:
         pool = candidates(sorted(UNITS[unit]))
@@ -498,7 +512,7 @@ def draw(units, per_kind, taken, first_id):
             pools[(unit, kind)] = shuffled(lines, SEED)
     rows = []
     next_id = first_id
-    for kind in ("control", "datapath"):
+    for kind in kinds:
         count = 0
         while count < per_kind and any(pools[(unit, kind)] for unit in units):
             for unit in units:
@@ -531,6 +545,8 @@ def main():
     parser.add_argument("--add-unit", nargs="+", choices=list(UNITS), default=[],
                         help="append rows for units that joined later")
     parser.add_argument("--per-kind", type=int, default=PER_KIND)
+    parser.add_argument("--kinds", nargs="+", choices=["control", "datapath"], default=["control", "datapath"],
+                        help="classes drawn by --add-unit, to replace rows that left the table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
     args = parser.parse_args()
 
@@ -548,9 +564,13 @@ def main():
     if args.add_unit:
         with TABLE.open(newline="") as handle:
             existing = list(csv.DictReader(line for line in handle if not line.startswith("#")))
+        removed = TABLE.parent / "removed.csv"
+        if removed.exists():
+            with removed.open(newline="") as handle:
+                existing += list(csv.DictReader(handle))
         taken = {(row["file"], int(row["line"])) for row in existing}
         first_id = max(int(row["id"][1:]) for row in existing) + 1
-        rows = draw(args.add_unit, args.per_kind, taken, first_id)
+        rows = draw(args.add_unit, args.per_kind, taken, first_id, args.kinds)
         with TABLE.open("a", newline="") as handle:
             csv.DictWriter(handle, COLUMNS, lineterminator="\n").writerows(rows)
     else:

@@ -13,6 +13,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
+LEAVES = ("build error", "line gone")
 WORK = REPO / "build" / "mutants"
 PYTHON = REPO / "build" / "venv" / "bin" / "python"
 COPIED = ["rtl", "dv"]
@@ -243,8 +244,19 @@ def main():
             if args.record:
                 row["result"] = "survived (waived)" if waived else outcome
 
+    # A row that does not build or whose line is gone leaves the table, and
+    # removed.csv keeps it so that a later draw never takes its line again
     if args.record:
-        write_table(args.table, notes, fields, rows)
+        leaving = [row for row in rows if row["result"] in LEAVES]
+        if leaving:
+            removed = args.table.parent / "removed.csv"
+            new_file = not removed.exists()
+            with removed.open("a", newline="") as handle:
+                writer = csv.DictWriter(handle, fields, lineterminator="\n")
+                if new_file:
+                    writer.writeheader()
+                writer.writerows(leaving)
+        write_table(args.table, notes, fields, [row for row in rows if row not in leaving])
     minutes = (time.monotonic() - started) / 60
     print(f"{len(selected)} mutants in {minutes:.1f} min with -j {args.jobs}")
     print(f"{passed} passed, {failed} failed")

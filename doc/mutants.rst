@@ -1,0 +1,165 @@
+Mutation testing
+================
+
+We check the unit tests by planting one-line faults in copies of the RTL and running, for each
+fault, the one test that should catch it. The faults are deliberate test bugs. They are kept in
+``dv/mutants/mutants.csv`` and applied only to copies under ``build/mutants``, never to the product.
+``make mutants`` runs them.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` collects candidate lines from the synthesizable RTL of every unit whose unit
+tests pass. The shared package, the checkers in ``rtl/sva`` and the top level are left out. A
+candidate is a statement, condition or expression line. Declarations, port lists, instance
+connections, generate labels, comments and the reset condition itself are skipped, and so is a line
+to which no operator applies.
+
+Each line is classed as control or datapath. A line is control when it is an ``if``, ``for`` or
+``case`` condition, when it assigns a state, valid, ready, enable, count, pointer, credit or similar
+handshake signal, when it increments its own target, or when its expression holds a comparison or a
+logical operator. Every other line is datapath.
+
+The candidates of each unit and class are shuffled once with
+``shuf --random-source=<(yes 20261220)``. Lines are then taken round-robin over the units, 15 control
+lines and 15 datapath lines, so every unit gets a share. Row *n* starts at position *n* of the
+operator list below and takes the first operator that applies to the line. Only the right-hand side
+or the condition of a statement is changed, never the assigned name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - ``eq_to_ne``
+     - ``==`` to ``!=`` or back
+   * - ``relational``
+     - ``<`` to ``<=``, ``<=`` to ``<``, ``>`` to ``>=``, ``>=`` to ``>``
+   * - ``and_to_or``
+     - ``&&`` to ``||`` or back
+   * - ``invert_condition``
+     - condition or one-bit expression ``c`` to ``!(c)``
+   * - ``drop_or_term``
+     - last term of a top-level ``||`` removed
+   * - ``drop_and_term``
+     - last term of a top-level ``&&`` removed
+   * - ``swap_ternary``
+     - the two values of ``c ? a : b`` swapped
+   * - ``plus_one``
+     - ``+ 1`` to ``- 1`` or back
+   * - ``add_to_sub``
+     - binary ``+`` to ``-`` or back
+   * - ``const_by_one``
+     - first literal changed by one (``'0`` to ``'1``, a one-bit value inverted)
+   * - ``drop_not``
+     - first ``!`` or ``~`` removed
+   * - ``bitwise``
+     - ``&`` to ``|``, ``|`` to ``&``, ``^`` to ``|``
+   * - ``stuck_zero``
+     - right-hand side of an assignment stuck at ``'0``, except for a name declared with an enum
+       type
+
+The first draw took lines from seven units: common (SRAM and SECDED wrappers, FIFO, synchronizer),
+fabric, front (key intake, CRC, next hop and ECMP, result output), trie, host, update (route engine)
+and alloc (buddy allocator). The reclaim queue was left out because its unit test failed on the
+unmutated RTL at the time of the draw. The ACL walker and leaf matcher, the statistics unit, the host
+and long-prefix table and the scrubber had no RTL yet, so they have no rows. The top level is only
+wiring and has no unit test of its own.
+
+Each file has one test, the quickest unit test that drives its logic. The SRAM wrappers use the macro
+build of ``test_sram``, which also keeps the small shapes in flops, so both branches of each wrapper
+run. The host interface uses the full-size build, because the small build runs only four of its
+tests. The fabric files use the whole ``test_fabric.py``, because each case covers one block only.
+
+A drawn table is never redrawn. ``draw.py --add-unit`` appends rows for a unit that joins later and
+skips lines already in the table. A row leaves the table only when its mutant does not build or its
+line is gone.
+
+The table
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Content
+   * - ``id``
+     - Mutant name, ``M01`` upwards
+   * - ``unit``, ``file``, ``line``
+     - Where the fault is placed, with the line number at the draw
+   * - ``kind``
+     - ``control`` or ``datapath``
+   * - ``operator``
+     - Operator from the list above
+   * - ``old``, ``new``
+     - Line text before and after the change, without its indentation
+   * - ``test``
+     - pytest node id of the test that should catch the fault
+   * - ``result``
+     - ``killed``, ``survived``, ``survived, equivalent (eqy)``, ``survived (waived)``,
+       ``build error``, ``line gone``, ``timeout`` or ``baseline failed``, as recorded by
+       ``run.py --record``
+   * - ``waiver``
+     - Reason for waiving a survivor, empty otherwise (at most two rows)
+
+Running
+-------
+
+``dv/mutants/run.py`` first copies ``rtl/`` and ``dv/`` once into ``build/mutants/source``, so every
+run sees the same RTL. Every named test then runs once on an unmutated copy, and each mutant runs on
+its own copy in ``build/mutants/<id>``, all from one queue of ``-j`` workers. The line is found by its
+exact text, at the recorded line number or else at the nearest match in the same file. The test runs
+with the project venv, so its Verilator build lands inside the copy. A mutant whose test also fails
+without it is reported as ``baseline failed``.
+
+A mutant is killed when its test fails after the simulation has started. A failed assertion and a
+testbench cycle watchdog count as kills. A build error, a missing line, the wall-clock limit (15
+minutes a test) and a pytest usage error never count as kills.
+
+When a survivor has a proof file ``dv/mutants/eqy/<id>.eqy``, the run calls eqy on the unmutated
+RTL (``gold/``) and the mutated RTL (``gate/``). A proved equivalence is recorded as
+``survived, equivalent (eqy)``. The run prints one line per mutant and closes with
+``N passed, M failed``, where passed means killed, proved equivalent or waived. It exits non-zero on
+any failure.
+
+Proofs of equivalence
+---------------------
+
+A proof file names the unmutated RTL as ``gold/`` and the mutated RTL as ``gate/``, and may read
+wrapper modules kept beside it in ``dv/mutants/eqy``. The eqy ``sby`` strategy proves each
+partition by k-induction from an arbitrary state, so a mutant that only changes a reset value cannot
+be proved this way.
+
+Results
+-------
+
+The first run took 9.3 minutes with ``-j 4`` on the shared eight-core machine, under a load average
+of 25 to 45 from other builds, including one baseline run of each of the eight named tests. We have
+not timed ``-j 2`` on an idle two-core machine. The slowest test is ``test_route_engine`` (about
+two minutes here), and every other test took 30 to 90 seconds with its Verilator build.
+
+Of the 30 first rows, 25 were killed, one survived and was proved equivalent, two did not build and
+two survived:
+
+- M06 and M20 put ``'0`` on an enum field (a memory id and a completion status). Verilator rejects
+  that (``ENUMVALUE``), so both rows moved to ``dv/mutants/removed.csv``. ``draw.py --add-unit``
+  then drew M31 (update, control) and M32 (host, datapath) in their place, and it never draws a line
+  of ``removed.csv`` again. Since then ``stuck_zero`` skips names declared with an enum type, which
+  affects later draws only.
+- M24 (maintenance arbiter) is gone from the RTL, because the barrier now takes its key number from
+  a register, so it also moved to ``removed.csv``. M33 (fabric, datapath) was drawn in its place
+  before the enum rule was added. It sticks an enum field at ``'0`` and is expected not to build, in
+  which case it leaves as well and the next draw replaces it.
+- M07 and M22 (buddy allocator) survived ``test_buddy_alloc[128]``. At a depth of 128 words the
+  reserves take 127 words, so the allocation pool holds a single word and the search and split logic
+  is hardly used. Both are killed by ``test_buddy_alloc[256]``, which their rows now name and which
+  is now the test of every later allocator row. The rows drawn earlier keep ``[128]`` because it
+  killed them.
+- M01 (one-port SRAM, flop branch) lets the RAM load ``rdata`` in idle and write cycles. The port
+  leaves ``rdata`` undefined except in the cycle after a read, so no test may check those cycles.
+  ``M01.eqy`` proves that the mutant and the original agree wherever the port defines ``rdata``, at
+  8 words of 4 bits. This is an equivalence under the port's own rule, not at every cycle of the
+  port. We checked that the same proof fails when the gate inverts the read data.
+
+M31, M32 and M33 had not been run when this note was written, because they must be committed first.
+No row is waived.
