@@ -8,11 +8,11 @@ SVA_F      := rtl/sva.f
 WAIVERS    := rtl/lint/verilator_waivers.vlt
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint elab test venv model formal synth pnr clean
+.PHONY: all ci lint elab test mutants venv model formal synth pnr clean
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 venv: build/venv/.done
 
@@ -37,6 +37,11 @@ elab:
 # TESTS
 test: venv
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+
+# MUTANTS
+# Deliberate one-line faults, each applied to a copy under build/mutants.
+mutants: venv
+	$(PYTHON) dv/mutants/run.py -j 2
 
 # MURPHI MODELS (outside CI, needs the rumur package)
 model:

@@ -5,8 +5,9 @@ Before any RTL was written, the plan of Uaru-LPM was reviewed by reviewers who h
 who saw only the requirements and the plan. Each reviewer hunted one kind of failure across the whole
 plan (ordinary operation, limits and errors, budgets) and reported only faults that a concrete case
 shows. DR-01 to DR-12 are the findings of the design review of the plan, and a second round on the
-fixed plan added DR-13 to DR-17. This note keeps the result. The fixes are those of the specification (the interface specification and the architecture
-note), and the last column names the test that covers each one, or says plainly that there is none.
+fixed plan added DR-13 to DR-17. DR-18 came from a review of the RTL. This note keeps the result.
+The fixes are those of the specification (the interface specification and the architecture note),
+and the last column names the test that covers each one, or says plainly that there is none.
 
 A test named ``review[case]`` is the pytest item ``test_review[case]`` of ``dv/top/test_top_review.py``,
 which runs the cocotb test of that name on the small build. The verification plan describes each test.
@@ -28,11 +29,13 @@ Findings
        may wait for a later bubble while the commit goes into an earlier one, the node word points at
        the new block before words 3 to 7 are written, and keys in between leave with a wrong next hop.
      - Data corruption
-     - Every write of a command is an ordered write, fills included. An ordered write is performed
-       only in a bubble no older than the one of the previous ordered write, and the commit is posted
-       after all other writes of the command were performed.
+     - Every access of a command, fills included, goes through one queue and is performed in posting
+       order, each in a bubble no older than the one of the previous access. The commit is the
+       command's last access, so the queue order alone keeps every fill ahead of it at every key.
+       ``make formal`` proves the ordering (``formal/arbiter``).
      - ``review[dr01_large_copy]``: a 30th prefix is added to a node holding 29, and later ones are
        added and removed beside it, at full key rate with every result checked against the commit log.
+       The ordering checker bound to the arbiter asserts the same rule in every simulation.
    * - DR-02
      - A route add that takes about 650 cycles is followed by a next-hop write. If the table writer
        runs beside the route engine, the next-hop write lands first, and keys see the new port on the
@@ -162,9 +165,20 @@ Findings
      - On an abort after a move, the last moved entry's old slot is cleared with an ordered write
        before the completion.
      - Not yet built (host table). Test planned.
+   * - DR-18
+     - Found in the review of the RTL. A route command signalled done as soon as its commit was
+       queued, before the commit was performed, so the completion took its commit point and retire
+       wait from an earlier access. Keys between the reported and the true commit point were said to
+       see the change but did not, and a back-to-back second command reported the first one's commit
+       point.
+     - Requirement missed
+     - The route engine signals done only after the fabric reports the commit performed, so the
+       completion carries the commit bubble's key number and waits for that bubble to retire.
+     - ``review[dr03_cpl_backpressure]`` and the route-change test of ``test_top_traffic``, which
+       check every key against the reported commit points.
 
 Results
 -------
 
-The covered-by column names tests, not results. Whether each test passes on the current RTL is kept
-in the known-issues list of the README, next to the test's own output.
+The covered-by column names tests, not results. On the RTL of this release every test named above
+passes in ``make test``. A test that fails is listed in the known issues of the README.

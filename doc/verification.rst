@@ -248,4 +248,5 @@ These checks of the requirements have no test yet, mostly because the blocks are
   change moves only the flows whose member changed.
 - Counters, back-to-back hits on one counter and clear-on-read (use case 6).
 - The scrubber, MEM_INJECT, and scrubbing of corrected errors.
-- The coverage, formal and mutant targets.
+- The coverage target. No line, branch or cover-point report is produced yet. The formal proofs are
+  described in the formal note and the mutants in the mutation note.
