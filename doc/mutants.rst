@@ -62,7 +62,7 @@ or the condition of a statement is changed, never the assigned name.
 The first draw took lines from seven units: common (SRAM and SECDED wrappers, FIFO, synchronizer),
 fabric, front (key intake, CRC, next hop and ECMP, result output), trie, host, update (route engine)
 and alloc (buddy allocator). The reclaim queue was left out because its unit test failed on the
-unmutated RTL at the time of the draw. The ACL walker and leaf matcher, the statistics unit, the host
+unmutated RTL at the time of the draw. It passes now, and can join with ``draw.py --add-unit``. The ACL walker and leaf matcher, the statistics unit, the host
 and long-prefix table and the scrubber had no RTL yet, so they have no rows. The top level is only
 wiring and has no unit test of its own.
 
@@ -148,8 +148,8 @@ two survived:
   affects later draws only.
 - M24 (maintenance arbiter) is gone from the RTL, because the barrier now takes its key number from
   a register, so it also moved to ``removed.csv``. M33 (fabric, datapath) was drawn in its place
-  before the enum rule was added. It sticks an enum field at ``'0`` and is expected not to build, in
-  which case it leaves as well and the next draw replaces it.
+  before the enum rule was added. It stuck an enum field at ``'0`` and did not build, so it left as
+  well, and M34 (fabric, datapath) was drawn in its place. M31, M32 and M34 were killed.
 - M07 and M22 (buddy allocator) survived ``test_buddy_alloc[128]``. At a depth of 128 words the
   reserves take 127 words, so the allocation pool holds a single word and the search and split logic
   is hardly used. Both are killed by ``test_buddy_alloc[256]``, which their rows now name and which
@@ -161,5 +161,7 @@ two survived:
   8 words of 4 bits. This is an equivalence under the port's own rule, not at every cycle of the
   port. We checked that the same proof fails when the gate inverts the read data.
 
-M31, M32 and M33 had not been run when this note was written, because they must be committed first.
-No row is waived.
+The table now holds 30 rows, 15 control and 15 datapath: 29 killed and one proved equivalent under
+the port's rule (M01). Because that proof does not cover every cycle, M01 is also counted against the
+two waivers that the requirements allow. No other row is waived. ``make mutants`` runs every row with
+``-j 2`` in CI.
