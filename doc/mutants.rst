@@ -162,6 +162,6 @@ two survived:
   port. We checked that the same proof fails when the gate inverts the read data.
 
 The table now holds 30 rows, 15 control and 15 datapath: 29 killed and one proved equivalent under
-the port's rule (M01). Because that proof does not cover every cycle, M01 is also counted against the
-two waivers that the requirements allow. No other row is waived. ``make mutants`` runs every row with
+the port's rule (M01). That proof does not cover the cycles in which the port leaves ``rdata``
+undefined, as said above. No row is waived. ``make mutants`` runs every row with
 ``-j 2`` in CI.
