@@ -116,14 +116,14 @@ Size
      - 39
      - 39,277
    * - Full, ``uaru_top``
-     - not finished
-     - not finished
+     - 589,340
+     - 77,440
      - 1,026
-     - 3,376,770
+     - 3,376,771
 
-The full-size synthesis (``make synth``) elaborated and went through the generic Yosys passes, but its
-ABC mapping had not finished when this note was written, so its cell count, area and timing are not
-given here. The full build uses 992 fakeram7_2048x39, 30 fakeram7_128x64, 2 fakeram7_256x256 and 2
+The full-size row comes from a second ``make synth`` run on the current RTL (CRC, SECDED, completion
+``tlast`` and memory wrapper changes included), which took 45 minutes. The first attempt, on the
+earlier RTL, was stopped in ABC mapping after 50 minutes. The full build uses 992 fakeram7_2048x39, 30 fakeram7_128x64, 2 fakeram7_256x256 and 2
 fakeregfile_64x64 tiles (counted after elaboration, area from the LEF sizes). The small build uses 21 fakeram7_128x64, 8
 fakeram7_256x256, 6 fakeram7_256x32, 2 fakeram7_2048x39 and 2 fakeregfile_64x64.
 
@@ -175,6 +175,16 @@ Worst setup slack at WC on data pins, from ``syn/synth_report.tcl`` on the synth
      - 2
      - +1,332.6 ps
      - ``m_result_axis_tready`` to ``output_intake_release``
+
+The full-size build on the current RTL has a worst setup slack of -6,149.1 ps at WC and a total
+negative slack of -47,981 ns before placement. The worst path starts at the arbiter's ``min_seq``,
+runs through the 16-bit sequence compare of a memory's perform decision (about 0.75 ns, a ripple of
+majority cells), and then drives one net with a fanout of 193 and 960 fF that the flow has not yet
+buffered (6.2 ns on a single AO21 cell), through the row select to the ``ce_in`` pins of the
+level-4 bank's macro tiles. The logic before that net takes 0.86 ns. The fix is in the RTL: decide a
+memory's perform one cycle early from the slot one stage ahead, register it, and drive the macro
+enables from that register, so that the sequence compare no longer feeds the macro pins in the same
+cycle. That change has not been made, so this path is a known timing miss.
 
 In the small ``uaru_top`` all 128 failing endpoints are the ``partial_s2`` flops of the flow hash
 (``uaru_crc32``), with a total negative slack of -156.6 ns. Every other path has positive slack before
@@ -235,6 +245,6 @@ Not run
   24 GB. The units were laid out instead, and the glue in ``uaru_top`` was not.
 - The layouts of ``uaru_fabric``, ``uaru_host_if``, ``uaru_route_engine`` and ``uaru_route_lookup``, and
   the end of the key intake and next-hop layouts.
-- The timing of the full-size build, and any timing of the full-size tables with their row multiplexers
+- Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
 - A top-level test on the synthesized netlist. Only the reset check above was simulated.

@@ -87,6 +87,7 @@ Documents: `doc/interface.rst` (specification), `doc/architecture.rst` (design),
 | Route update time, 200 mixed updates | average at most 1,600 clocks | 156.8 clocks average, 488 worst | `make test` (`test_top_traffic`) |
 | Route update time, review workload | average at most 1,600 clocks | 162 clocks average, 213 worst | `make test` (`test_top_review`) |
 | Layout of `uaru_result_out`, small build | routed, no DRC, no negative slack | passed, setup +1,116 ps, hold +15 ps at WC | `make pnr` |
+| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | -6,149 ps (589,340 cells, 1,026 macros) | `make synth` |
 
 The update figures come from a 1,000-prefix table. Timing and layout figures are in
 `doc/synthesis.rst`, which also says what has not been run.
@@ -97,10 +98,12 @@ The update figures come from a 1,000-prefix table. Timing and layout figures are
   walker and leaf matcher, the statistics counters, the scrubber, MEM_INJECT and COUNTER_READ. Their
   commands complete with UNSUPPORTED, so use cases 3 and 6 and the ACL and counter parts of use
   cases 1, 4 and 5 are not met yet.
-- The full-size synthesis (`make synth`) has not completed in a recorded run, so there is no
-  full-size cell count or timing figure yet. The only pre-placement timing was taken on an earlier
-  RTL. It showed the flow hash failing by 2,078 ps, which the RTL now fixes, but no run has repeated
-  it on the current RTL.
+- The 400 MHz clock is missed before placement. `make synth` on the full-size build (589,340 cells,
+  1,026 macros, 3.45 mm2) gives a worst setup slack of -6,149 ps at the slow corner, on the path from
+  the arbiter's `min_seq` through a memory's perform decision to the enables of a trie bank's macro
+  tiles. Most of it is one unbuffered net of fanout 193, but the perform decision still feeds the
+  macro pins in the same cycle, which the RTL must change by deciding one cycle early. An earlier run
+  of the small build showed the flow hash failing by 2,078 ps, which the RTL now fixes.
 - Paths estimated by review and not yet measured: the buddy allocator's block pick (about 3.0 ns,
   over the 2.5 ns clock), and the route-result and trie child address paths (2.0 to 2.4 ns).
 - `make pnr` has completed only `uaru_result_out`. The key intake and next-hop layouts did not finish,
