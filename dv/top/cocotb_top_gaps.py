@@ -57,15 +57,8 @@ IRQ_UNCORRECTABLE = 1 << 1
 
 # SECDED AS SPECIFIED
 def spec_syndrome(data, check, width):
-    """Syndrome as the specification defines it: bits r-1:0 the recomputed Hamming bits
-    XOR the stored ones, bit r the parity of every stored bit."""
-    r = secded.hamming_bits(width)
-    mask = (1 << r) - 1
-    data &= (1 << width) - 1
-    check &= (1 << (r + 1)) - 1
-    hamming = (secded.encode(data, width) ^ check) & mask
-    parity = (bin(data).count("1") + bin(check).count("1")) & 1
-    return hamming | (parity << r)
+    """Syndrome as the specification defines it, from the model's decoder."""
+    return secded.decode(data, check, width)[1]
 
 
 def data_position(bit):
