@@ -726,6 +726,88 @@ and ERRLOG_ENTRY1 is the uncorrectable log's head if it holds any entry, else th
 IRQ_STATUS bit 0 and 1 are set by every logged or counted error of that type, and bit 2 by an
 overflow.
 
+Host table
+----------
+
+The host table holds IPv4 /32 and IPv6 /128 routes in 2 ways of ``HostBuckets`` buckets (12,288
+in the full-size build, 64 in the small build) with 4 slots each. Slot s of way w is memory
+``MEM_HOST_SLOT0 + 4w + s``, addressed by the bucket. A slot is ``host_slot_t``: bit 155 valid,
+154 family, 153:146 VRF, 145:128 route result, 127:0 address (IPv4 in bits 31:0, upper bits zero).
+
+The bucket of way w is ``(h_w * HostBuckets) >> 32``. h_0 is zlib's CRC-32 and h_1 is CRC-32C
+(reflected polynomial 0x82F63B78, initial value and final XOR 0xFFFFFFFF) over 18 bytes: the family
+(one byte, 0 or 1), the VRF (one byte) and the 16 address bytes, most significant first, with an
+IPv4 address in the last 4 bytes after 12 zero bytes. A key looks up both buckets of its VRF,
+family and destination address, and a hit in any of the 8 slots is its host route.
+
+Long-prefix table
+-----------------
+
+The long-prefix table holds up to ``LongPrefixEntries`` IPv6 routes of length 65 to 127 (128 in
+the full-size build, 16 in the small build). An entry is ``lp_entry_t``: bit 162 valid, 161:154
+VRF, 153:146 length, 145:128 route result, 127:0 prefix with the bits beyond the length zero.
+Every IPv6 key is compared with every entry, and the longest matching entry of the key's VRF wins.
+
+The entries are kept in flops (``MEM_LP_ARRAY``), because every entry is needed in every cycle,
+and a golden copy of each is kept in SECDED SRAM (``MEM_LP_GOLDEN``). This is the one table that
+is not held in SECDED SRAM alone.
+
+ACL
+---
+
+A profile enables an ACL per family and names one of 64 tables for it. Each table has two root
+words, at address ``{table, version}`` of ``MEM_ACL_ROOT``, and an active version bit. A key
+samples the active version of its table at stage 1. ``ACL_SWITCH`` flips the bit as an ordered
+access performed at stage 1, so keys numbered below its commit point use the old root and every
+later key the new one.
+
+The walk starts at the root and reads one node per level from ``MEM_ACL_L2`` to ``MEM_ACL_L9``.
+A node is empty, internal or a leaf. An internal node names up to three cuts of the key fields and
+a child base, and its child is at ``child_base + {cut0, cut1, cut2}`` in the next level. A leaf
+names a rule row and a mask of up to 8 of the row's 16 slots. IPv4 slot s is half s % 2 of lane
+s / 2 (half 0 in bits 255:0), and IPv6 slot s is lane s. The formats are ``acl_root_t``,
+``acl_internal_t``, ``acl_leaf_t``, ``acl_rule4_t``, ``acl_rule6_t`` and ``acl_action_t`` of the
+package.
+
+A rule matches when it is valid and every field matches: the top ``len`` bits of the source and
+destination prefixes (length 0 matches every address), the source and destination ports within
+``lo`` to ``hi`` inclusive, and ``(key & mask) == (value & mask)`` for protocol, DSCP, TCP flags
+and port class. Among the matching rules of the leaf the lowest priority value wins, then the
+lowest rule id, then the lowest slot. With no match, or at an empty node, the root's default action
+applies with ``acl_hit`` clear.
+
+The ACL decides a key's result together with the route:
+
+1. An uncorrectable read anywhere in the key's route or ACL path, or a valid root of the other
+   family, gives LOOKUP_ERROR with every other field except ``tag`` and ``flow_hash`` zero.
+2. An action with ``deny`` gives DENY with source none and zero next-hop fields.
+3. An action with ``redirect`` replaces the route by its target with source ACL redirect and
+   ``match_len`` 0, also when ``route_enable`` is clear.
+4. Otherwise the route decides as for a key without ACL.
+
+With an ACL applied, ``qos`` is the action's QoS class in every status but LOOKUP_ERROR. ``acl_hit``,
+``rule_id`` and ``acl_count`` (the rule's count bit) are set only by a matching rule. A key whose
+profile does not enable the ACL for its family, or whose root is not valid, has zero ACL fields.
+
+Counters
+--------
+
+Each rule id and each next hop has a 64-bit packet counter and a 64-bit byte counter
+(``counter_word_t``, packets in bits 63:0). A result with status FORWARD adds one packet and the
+key's ``pkt_len`` to its next hop's counter. A result with ``acl_hit`` and ``acl_count`` set adds
+the same to its rule's counter. Counters wrap modulo 2^64.
+
+``COUNTER_READ`` reads one counter in a maintenance bubble at stage 50. Its value counts every key
+numbered below its commit point and no other. With ``clear`` set the counter restarts from zero
+for the keys at or above the commit point.
+
+Scrubber and error injection
+----------------------------
+
+The scrubber reads every word of every SECDED memory in turn and writes a corrected word back.
+It uses idle intake cycles only, unless ``SCRUB_TIMER`` is set. ``MEM_INJECT`` flips one or two
+bits of a stored codeword for tests and bring-up.
+
 Behaviour of the units not built yet
 ------------------------------------
 

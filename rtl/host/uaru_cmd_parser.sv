@@ -115,8 +115,12 @@ module uaru_cmd_parser
       unsupported_q <= 1'b0;
       if (!length_bad) begin
         case (opcode_now)
-          OP_ACL_NODE, OP_ACL_RULE, OP_ACL_ROOT, OP_ACL_SWITCH, OP_COUNTER_READ, OP_MEM_INJECT:
-          unsupported_q <= 1'b1;
+          OP_ACL_NODE, OP_ACL_RULE, OP_ACL_ROOT, OP_ACL_SWITCH: unsupported_q <= 1'b1;
+
+          OP_COUNTER_READ: unsupported_q <= 1'b1;
+
+          OP_MEM_INJECT: unsupported_q <= 1'b1;
+
           default: unsupported_q <= 1'b0;
         endcase
       end

@@ -31,6 +31,13 @@ module uaru_cmd_sequencer
     input  logic                         route_host_cmd_ready,
     input  logic                         route_host_done_valid,
     input  cmd_status_e                  route_host_done_status,
+    // executors outside the host interface (index executor_e)
+    output logic        [NumExecutor-1:0] host_exe_start,
+    output cmd_t                          host_exe_cmd,
+    input  logic        [NumExecutor-1:0] exe_host_done,
+    input  cmd_status_e                   exe_host_status         [NumExecutor],
+    input  logic        [   CplDataW-1:0] exe_host_data           [NumExecutor],
+    input  logic        [ BeatCountW-1:0] exe_host_beats          [NumExecutor],
     // performed accesses
     /* verilator lint_off UNUSEDSIGNAL */
     input  maint_perf_t                  fabric_req_perf,         // write flag not needed
@@ -45,7 +52,8 @@ module uaru_cmd_sequencer
     SEQ_LOCAL,
     SEQ_ROUTE_ISSUE,
     SEQ_ROUTE_WAIT,
-    SEQ_WRITER_WAIT
+    SEQ_WRITER_WAIT,
+    SEQ_EXE_WAIT
   } seq_state_e;
 
   seq_state_e                   state_q;
@@ -53,6 +61,10 @@ module uaru_cmd_sequencer
   cmd_status_e                  local_status_q;
   requester_e                   requester_q;
   logic                         is_route;
+  logic                         is_exe;
+  executor_e                    exe_index;
+  executor_e                    exe_q;
+  requester_e                   exe_requester;
   logic                         is_read;
   logic                         start;
   logic                         finish;
@@ -79,7 +91,30 @@ module uaru_cmd_sequencer
     endcase
   end
 
-  assign is_read = (parser_seq_cmd.opcode == OP_MEM_READ);
+  always_comb begin
+    is_exe = 1'b1;
+    exe_index = EXE_ACL;
+    exe_requester = REQ_ACL;
+    unique case (parser_seq_cmd.opcode)
+      OP_ACL_NODE, OP_ACL_RULE, OP_ACL_ROOT, OP_ACL_SWITCH: begin
+        exe_index = EXE_ACL;
+        exe_requester = REQ_ACL;
+      end
+      OP_COUNTER_READ: begin
+        exe_index = EXE_STATS;
+        exe_requester = REQ_STATS;
+      end
+      OP_MEM_INJECT: begin
+        exe_index = EXE_INJECT;
+        exe_requester = REQ_INJECT;
+      end
+      default: is_exe = 1'b0;
+    endcase
+  end
+
+  // A counter read returns its value in the read-data beats
+  assign is_read = (parser_seq_cmd.opcode == OP_MEM_READ) ||
+      (parser_seq_cmd.opcode == OP_COUNTER_READ);
   assign start = parser_seq_valid && (state_q == SEQ_IDLE) && cpl_seq_slot_free &&
       (cpl_seq_read_free || !is_read);
   assign seq_parser_ready = start;
@@ -94,9 +129,13 @@ module uaru_cmd_sequencer
     if (!rst_n) begin
       local_status_q <= ST_OK;
       requester_q <= REQ_HOST;
+      exe_q <= EXE_ACL;
     end else if (start) begin
       local_status_q <= parser_seq_bad ? ST_BAD_COMMAND : ST_UNSUPPORTED;
-      requester_q <= is_route ? REQ_ROUTE : REQ_HOST;
+      if (is_route) requester_q <= REQ_ROUTE;
+      else if (is_exe) requester_q <= exe_requester;
+      else requester_q <= REQ_HOST;
+      exe_q <= exe_index;
     end
   end
 
@@ -110,6 +149,7 @@ module uaru_cmd_sequencer
           if (start) begin
             if (parser_seq_bad || parser_seq_unsupported) state_q <= SEQ_LOCAL;
             else if (is_route) state_q <= SEQ_ROUTE_ISSUE;
+            else if (is_exe) state_q <= SEQ_EXE_WAIT;
             else state_q <= SEQ_WRITER_WAIT;
           end
         end
@@ -117,13 +157,22 @@ module uaru_cmd_sequencer
         SEQ_ROUTE_ISSUE: if (route_host_cmd_ready) state_q <= SEQ_ROUTE_WAIT;
         SEQ_ROUTE_WAIT: if (route_host_done_valid) state_q <= SEQ_IDLE;
         SEQ_WRITER_WAIT: if (writer_seq_done) state_q <= SEQ_IDLE;
+        SEQ_EXE_WAIT: if (exe_host_done[exe_q]) state_q <= SEQ_IDLE;
         default: state_q <= SEQ_IDLE;
       endcase
     end
   end
 
-  assign seq_writer_start = start && !parser_seq_bad && !parser_seq_unsupported && !is_route;
+  assign seq_writer_start = start && !parser_seq_bad && !parser_seq_unsupported && !is_route &&
+      !is_exe;
   assign seq_writer_cmd = parser_seq_cmd;
+
+  always_comb begin
+    host_exe_start = '0;
+    host_exe_start[exe_index] = start && !parser_seq_bad && !parser_seq_unsupported && is_exe;
+  end
+
+  assign host_exe_cmd = parser_seq_cmd;
   assign host_route_cmd_valid = (state_q == SEQ_ROUTE_ISSUE);
   assign host_route_cmd = cmd_q;
   assign host_intake_pending = (state_q != SEQ_IDLE);
@@ -187,6 +236,10 @@ module uaru_cmd_sequencer
         finish = writer_seq_done;
         finish_status = writer_seq_status;
       end
+      SEQ_EXE_WAIT: begin
+        finish = exe_host_done[exe_q];
+        finish_status = exe_host_status[exe_q];
+      end
       default:   finish = 1'b0;
     endcase
   end
@@ -202,6 +255,10 @@ module uaru_cmd_sequencer
       if (cmd_q.opcode == OP_MEM_READ && writer_seq_status == ST_OK) begin
         seq_cpl_header.beats = BeatCountW'(MemReadCplBeats);
       end
+    end
+    if (state_q == SEQ_EXE_WAIT) begin
+      seq_cpl_header.data  = exe_host_data[exe_q];
+      seq_cpl_header.beats = exe_host_beats[exe_q];
     end
     if (commit_seen) seq_cpl_header.commit_point = commit_key_num;
     else if (access_seen) seq_cpl_header.commit_point = access_key_num;

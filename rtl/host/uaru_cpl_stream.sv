@@ -61,7 +61,8 @@ module uaru_cpl_stream
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) read_reserved_q <= 1'b0;
     else if (seq_cpl_reserve_read) read_reserved_q <= 1'b1;
-    else if (pop && head.opcode == OP_MEM_READ) read_reserved_q <= 1'b0;
+    else if (pop && (head.opcode == OP_MEM_READ || head.opcode == OP_COUNTER_READ))
+      read_reserved_q <= 1'b0;
   end
 
   always_ff @(posedge clk) begin

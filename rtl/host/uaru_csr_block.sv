@@ -36,6 +36,12 @@ module uaru_csr_block
     input  logic                    seq_csr_busy,
     input  logic                    cpl_csr_stalled,
     input  logic     [        31:0] route_csr_alloc_free        [NumAllocator],
+    input  logic     [        31:0] route_csr_host_routes,
+    input  logic     [        31:0] route_csr_lp_routes,
+    input  logic     [        31:0] route_csr_cuckoo_moves,
+    input  logic     [AclTables-1:0] intake_csr_acl_version,
+    input  logic     [        31:0] scrub_csr_position,
+    input  logic     [        31:0] scrub_csr_passes,
     // events
     input  logic                    intake_csr_key_accepted,
     input  logic                    intake_csr_bubble_forced,
@@ -55,7 +61,11 @@ module uaru_csr_block
     input  logic                    fabric_csr_irq_overflow,
     // control outputs
     output profile_t                csr_intake_profile          [  NumProfile],
-    output logic     [         3:0] csr_route_move_limit
+    output logic     [         3:0] csr_route_move_limit,
+    output logic     [         7:0] csr_route_bucket_budget,
+    output logic                    csr_scrub_enable,
+    output logic     [        15:0] csr_scrub_interval,
+    output logic     [        15:0] csr_scrub_timer
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -68,7 +78,7 @@ module uaru_csr_block
   localparam int unsigned ProfileIndexW = $clog2(NumProfile);
   localparam int unsigned AllocIndexW = $clog2(NumAllocator);
   localparam logic [31:0] ProfileReset = 32'h0000_0200;
-  localparam int unsigned CounterW = 64;
+  localparam int unsigned EventCounterW = 64;
   localparam int unsigned WordW = 32;
 `ifdef UARU_SIZE_SMALL
   localparam logic SmallBuild = 1'b1;
@@ -95,13 +105,17 @@ module uaru_csr_block
   logic                write_mapped;
   logic [CsrDataW-1:0] byte_mask;
   logic [         3:0] move_limit_q;
+  logic [         7:0] bucket_budget_q;
+  logic                scrub_enable_q;
+  logic [        15:0] scrub_interval_q;
+  logic [        15:0] scrub_timer_q;
   logic [    IrqW-1:0] irq_status_q;
   logic [    IrqW-1:0] irq_enable_q;
   logic [    IrqW-1:0] irq_set;
   logic [    IrqW-1:0] irq_clear;
   logic [    IrqW-1:0] irq_status_next;
-  logic [CounterW-1:0] keys_q;
-  logic [CounterW-1:0] results_q;
+  logic [EventCounterW-1:0] keys_q;
+  logic [EventCounterW-1:0] results_q;
   logic [   WordW-1:0] keys_hi_q;
   logic [   WordW-1:0] results_hi_q;
   logic [   WordW-1:0] bubbles_q;
@@ -125,7 +139,9 @@ module uaru_csr_block
       CsrId, CsrVersion, CsrControl, CsrStatus, CsrInitProgress, CsrConfig, CsrMoveLimit,
       CsrIrqStatus, CsrIrqEnable, CsrKeysLo, CsrKeysHi, CsrResultsLo, CsrResultsHi, CsrBubbles,
       CsrCommands, CsrCompletions, CsrEccCorrected, CsrEccUncorrectable, CsrErrLogStatus,
-      CsrErrLogEntry0, CsrErrLogEntry1, CsrErrLogPop:
+      CsrErrLogEntry0, CsrErrLogEntry1, CsrErrLogPop, CsrBucketBudget, CsrScrubControl,
+      CsrScrubInterval, CsrScrubTimer, CsrScrubPosition, CsrHostRoutes, CsrLongPrefixRoutes,
+      CsrAclVersionLo, CsrAclVersionHi, CsrScrubPasses, CsrCuckooMoves:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -201,6 +217,32 @@ module uaru_csr_block
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bucket_budget_q <= BucketBudgetDefault;
+    else if (write_hits(CsrBucketBudget) && w_strb_q[0]) bucket_budget_q <= w_data_q[7:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_enable_q <= 1'b0;
+    else if (write_hits(CsrScrubControl) && w_strb_q[0]) scrub_enable_q <= w_data_q[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_interval_q <= ScrubIntervalDefault;
+    end else if (write_hits(CsrScrubInterval)) begin
+      scrub_interval_q <= (scrub_interval_q & ~byte_mask[15:0]) | (w_data_q[15:0] & byte_mask[15:0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_timer_q <= '0;
+    end else if (write_hits(CsrScrubTimer)) begin
+      scrub_timer_q <= (scrub_timer_q & ~byte_mask[15:0]) | (w_data_q[15:0] & byte_mask[15:0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) irq_enable_q <= '0;
     else if (write_hits(CsrIrqEnable) && w_strb_q[0]) irq_enable_q <= w_data_q[IrqW-1:0];
   end
@@ -216,6 +258,10 @@ module uaru_csr_block
   end
 
   assign csr_route_move_limit = move_limit_q;
+  assign csr_route_bucket_budget = bucket_budget_q;
+  assign csr_scrub_enable = scrub_enable_q;
+  assign csr_scrub_interval = scrub_interval_q;
+  assign csr_scrub_timer = scrub_timer_q;
 
   // COMMAND PULSES
   always_ff @(posedge clk or negedge rst_n) begin
@@ -278,7 +324,7 @@ module uaru_csr_block
     if (!rst_n) begin
       keys_hi_q <= '0;
     end else if (read_fire && {read_addr[CsrAddrW-1:2], 2'b00} == CsrKeysLo) begin
-      keys_hi_q <= keys_q[CounterW-1:WordW];
+      keys_hi_q <= keys_q[EventCounterW-1:WordW];
     end
   end
 
@@ -286,7 +332,7 @@ module uaru_csr_block
     if (!rst_n) begin
       results_hi_q <= '0;
     end else if (read_fire && {read_addr[CsrAddrW-1:2], 2'b00} == CsrResultsLo) begin
-      results_hi_q <= results_q[CounterW-1:WordW];
+      results_hi_q <= results_q[EventCounterW-1:WordW];
     end
   end
 
@@ -325,6 +371,17 @@ module uaru_csr_block
         CsrErrLogStatus: read_value = fabric_csr_errlog_status;
         CsrErrLogEntry0: read_value = fabric_csr_errlog_entry[31:0];
         CsrErrLogEntry1: read_value = fabric_csr_errlog_entry[63:32];
+        CsrBucketBudget: read_value = 32'(bucket_budget_q);
+        CsrScrubControl: read_value = 32'(scrub_enable_q);
+        CsrScrubInterval: read_value = 32'(scrub_interval_q);
+        CsrScrubTimer: read_value = 32'(scrub_timer_q);
+        CsrScrubPosition: read_value = scrub_csr_position;
+        CsrHostRoutes: read_value = route_csr_host_routes;
+        CsrLongPrefixRoutes: read_value = route_csr_lp_routes;
+        CsrAclVersionLo: read_value = intake_csr_acl_version[31:0];
+        CsrAclVersionHi: read_value = intake_csr_acl_version[63:32];
+        CsrScrubPasses: read_value = scrub_csr_passes;
+        CsrCuckooMoves: read_value = route_csr_cuckoo_moves;
         default: read_value = '0;
       endcase
     end

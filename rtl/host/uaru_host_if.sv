@@ -48,12 +48,31 @@ module uaru_host_if
     input  logic                         route_host_cmd_ready,
     input  logic                         route_host_done_valid,
     input  cmd_status_e                  route_host_done_status,
+    // executors outside the host interface (index executor_e)
+    output logic        [ NumExecutor-1:0] host_exe_start,
+    output cmd_t                           host_exe_cmd,
+    input  logic        [ NumExecutor-1:0] exe_host_done,
+    input  cmd_status_e                    exe_host_status          [NumExecutor],
+    input  logic        [    CplDataW-1:0] exe_host_data            [NumExecutor],
+    input  logic        [  BeatCountW-1:0] exe_host_beats           [NumExecutor],
+    input  logic        [ NumExecutor-1:0] exe_cpl_read_valid,
+    input  logic        [  MaintDataW-1:0] exe_cpl_read_data        [NumExecutor],
     // status and CSR fields
     input  logic                         fabric_init_done,
     input  logic        [          31:0] fabric_csr_init_progress,
     output profile_t                     csr_intake_profile          [  NumProfile],
     output logic        [           3:0] csr_route_move_limit,
+    output logic        [           7:0] csr_route_bucket_budget,
     input  logic        [          31:0] route_csr_alloc_free        [NumAllocator],
+    input  logic        [          31:0] route_csr_host_routes,
+    input  logic        [          31:0] route_csr_lp_routes,
+    input  logic        [          31:0] route_csr_cuckoo_moves,
+    input  logic        [ AclTables-1:0] intake_csr_acl_version,
+    output logic                         csr_scrub_enable,
+    output logic        [          15:0] csr_scrub_interval,
+    output logic        [          15:0] csr_scrub_timer,
+    input  logic        [          31:0] scrub_csr_position,
+    input  logic        [          31:0] scrub_csr_passes,
     input  logic                         intake_csr_key_accepted,
     input  logic                         intake_csr_bubble_forced,
     input  logic                         output_csr_result_sent,
@@ -91,6 +110,8 @@ module uaru_host_if
   logic        [  CplDataW-1:0] writer_seq_data;
   logic                         writer_cpl_read_valid;
   logic        [MaintDataW-1:0] writer_cpl_read_data;
+  logic                         any_cpl_read_valid;
+  logic        [MaintDataW-1:0] any_cpl_read_data;
   logic                         cpl_csr_sent;
   logic                         cpl_csr_bad_sent;
   logic                         cpl_csr_stalled;
@@ -138,6 +159,12 @@ module uaru_host_if
       .route_host_cmd_ready  (route_host_cmd_ready),
       .route_host_done_valid (route_host_done_valid),
       .route_host_done_status(route_host_done_status),
+      .host_exe_start        (host_exe_start),
+      .host_exe_cmd          (host_exe_cmd),
+      .exe_host_done         (exe_host_done),
+      .exe_host_status       (exe_host_status),
+      .exe_host_data         (exe_host_data),
+      .exe_host_beats        (exe_host_beats),
       .fabric_req_perf       (fabric_req_perf),
       .host_intake_pending   (host_intake_pending)
   );
@@ -160,6 +187,16 @@ module uaru_host_if
   );
 
   // COMPLETIONS
+  // Only the running command's executor returns read data
+  always_comb begin
+    any_cpl_read_valid = writer_cpl_read_valid;
+    any_cpl_read_data  = writer_cpl_read_valid ? writer_cpl_read_data : '0;
+    for (int unsigned index = 0; index < NumExecutor; index++) begin
+      any_cpl_read_valid = any_cpl_read_valid | exe_cpl_read_valid[index];
+      if (exe_cpl_read_valid[index]) any_cpl_read_data = any_cpl_read_data | exe_cpl_read_data[index];
+    end
+  end
+
   uaru_cpl_stream #(
       .QueueDepth(CplQueueDepth)
   ) u_cpl_stream (
@@ -173,8 +210,8 @@ module uaru_host_if
       .seq_cpl_header        (seq_cpl_header),
       .seq_cpl_wait          (seq_cpl_wait),
       .seq_cpl_wait_seq      (seq_cpl_wait_seq),
-      .writer_cpl_read_valid (writer_cpl_read_valid),
-      .writer_cpl_read_data  (writer_cpl_read_data),
+      .writer_cpl_read_valid (any_cpl_read_valid),
+      .writer_cpl_read_data  (any_cpl_read_data),
       .fabric_req_retired_seq(fabric_req_retired_seq),
       .m_cpl_axis_tvalid     (m_cpl_axis_tvalid),
       .m_cpl_axis_tready     (m_cpl_axis_tready),
@@ -214,6 +251,12 @@ module uaru_host_if
       .seq_csr_busy                (host_intake_pending),
       .cpl_csr_stalled             (cpl_csr_stalled),
       .route_csr_alloc_free        (route_csr_alloc_free),
+      .route_csr_host_routes       (route_csr_host_routes),
+      .route_csr_lp_routes         (route_csr_lp_routes),
+      .route_csr_cuckoo_moves      (route_csr_cuckoo_moves),
+      .intake_csr_acl_version      (intake_csr_acl_version),
+      .scrub_csr_position          (scrub_csr_position),
+      .scrub_csr_passes            (scrub_csr_passes),
       .intake_csr_key_accepted     (intake_csr_key_accepted),
       .intake_csr_bubble_forced    (intake_csr_bubble_forced),
       .output_csr_result_sent      (output_csr_result_sent),
@@ -230,7 +273,11 @@ module uaru_host_if
       .fabric_csr_irq_uncorrectable(fabric_csr_irq_uncorrectable),
       .fabric_csr_irq_overflow     (fabric_csr_irq_overflow),
       .csr_intake_profile          (csr_intake_profile),
-      .csr_route_move_limit        (csr_route_move_limit)
+      .csr_route_move_limit        (csr_route_move_limit),
+      .csr_route_bucket_budget     (csr_route_bucket_budget),
+      .csr_scrub_enable            (csr_scrub_enable),
+      .csr_scrub_interval          (csr_scrub_interval),
+      .csr_scrub_timer             (csr_scrub_timer)
   );
 
 endmodule

@@ -21,6 +21,12 @@ package uaru_pkg;
   localparam int unsigned NextHopDepth = 1024;
   localparam int unsigned EcmpGroupDepth = 128;
   localparam int unsigned EcmpMemberDepth = 2048;
+  localparam int unsigned HostBuckets = 64;
+  localparam int unsigned LongPrefixEntries = 16;
+  localparam int unsigned AclNodeDepth = 256;
+  localparam int unsigned AclRows = 128;
+  localparam int unsigned RuleCounterDepth = 256;
+  localparam int unsigned NhCounterDepth = 1024;
 `else
   localparam int unsigned TrieL2Depth = 16384;
   localparam int unsigned TrieL3Depth = 32768;
@@ -36,12 +42,28 @@ package uaru_pkg;
   localparam int unsigned NextHopDepth = 65536;
   localparam int unsigned EcmpGroupDepth = 4096;
   localparam int unsigned EcmpMemberDepth = 65536;
+  localparam int unsigned HostBuckets = 12288;
+  localparam int unsigned LongPrefixEntries = 128;
+  localparam int unsigned AclNodeDepth = 4096;
+  localparam int unsigned AclRows = 2048;
+  localparam int unsigned RuleCounterDepth = 16384;
+  localparam int unsigned NhCounterDepth = 65536;
 `endif
 
   localparam int unsigned NumVrf = 256;
   localparam int unsigned NumFamily = 2;
   localparam int unsigned TrieRootDepth = NumVrf * NumFamily;
   localparam int unsigned NumProfile = 64;
+  localparam int unsigned HostWays = 2;
+  localparam int unsigned HostSlotsPerBucket = 4;
+  localparam int unsigned HostBanks = HostWays * HostSlotsPerBucket;
+  localparam int unsigned AclTables = 64;
+  localparam int unsigned AclRootDepth = AclTables * 2;
+  localparam int unsigned AclCutLevels = 8;
+  localparam int unsigned AclLevels = AclCutLevels + 1;  // root and 8 cut levels
+  localparam int unsigned AclLanes = 8;
+  localparam int unsigned AclSlotsPerRow = 16;  // 16 IPv4 or 8 IPv6 rules
+  localparam int unsigned AclMaxLeafRules = 8;
 
   // ---------------------------------------------------------------------------
   // BASIC WIDTHS
@@ -123,17 +145,43 @@ package uaru_pkg;
   localparam int unsigned MaintCheckW = 16;
   localparam int unsigned MaintAddrW = 24;
   localparam int unsigned MemIdW = 6;
-  localparam int unsigned NumRequester = 5;
-  localparam int unsigned NumEccPort = 15;  // route lookup 12, next hop 3
+  localparam int unsigned NumRequester = 7;
   localparam int unsigned RequesterW = 3;
 
+  // Fixed priority, lowest value first. The scrubber comes last.
   typedef enum logic [RequesterW-1:0] {
-    REQ_HOST  = 3'd0,
-    REQ_ROUTE = 3'd1,
-    REQ_ACL   = 3'd2,
-    REQ_STATS = 3'd3,
-    REQ_SCRUB = 3'd4
+    REQ_HOST   = 3'd0,
+    REQ_ROUTE  = 3'd1,
+    REQ_ACL    = 3'd2,
+    REQ_STATS  = 3'd3,
+    REQ_INJECT = 3'd4,
+    REQ_REPAIR = 3'd5,  // long-prefix entry reload from its golden copy
+    REQ_SCRUB  = 3'd6
   } requester_e;
+
+  // Error event ports, in this order on the fabric's input array
+  localparam int unsigned RouteEccPorts = 12;  // roots, levels 2 to 11, results
+  localparam int unsigned NexthopEccPorts = 3;  // group, member, next hop
+  localparam int unsigned HostLpEccPorts = HostBanks + 2;  // slot banks, golden copy, compare array
+  localparam int unsigned AclWalkEccPorts = AclLevels;  // roots and levels 2 to 9
+  localparam int unsigned AclLeafEccPorts = AclLanes;
+  localparam int unsigned StatsEccPorts = 2;  // rule and next-hop counters
+  localparam int unsigned EccBaseRoute = 0;
+  localparam int unsigned EccBaseNexthop = EccBaseRoute + RouteEccPorts;
+  localparam int unsigned EccBaseHostLp = EccBaseNexthop + NexthopEccPorts;
+  localparam int unsigned EccBaseAclWalk = EccBaseHostLp + HostLpEccPorts;
+  localparam int unsigned EccBaseAclLeaf = EccBaseAclWalk + AclWalkEccPorts;
+  localparam int unsigned EccBaseStats = EccBaseAclLeaf + AclLeafEccPorts;
+  localparam int unsigned NumEccPort = EccBaseStats + StatsEccPorts;  // 44
+
+  // Command executors outside the host interface
+  localparam int unsigned NumExecutor = 3;
+
+  typedef enum logic [1:0] {
+    EXE_ACL    = 2'd0,
+    EXE_STATS  = 2'd1,
+    EXE_INJECT = 2'd2
+  } executor_e;
 
   // ---------------------------------------------------------------------------
   // MEMORY IDS
@@ -154,17 +202,36 @@ package uaru_pkg;
     MEM_NEXT_HOP     = 6'd12,
     MEM_ECMP_GROUP   = 6'd13,
     MEM_ECMP_MEMBER  = 6'd14,
-    MEM_HOST_SLOT0   = 6'd15,
+    MEM_HOST_SLOT0   = 6'd15,  // way 0 slot 0; bank way * 4 + slot
+    MEM_HOST_SLOT1   = 6'd16,
+    MEM_HOST_SLOT2   = 6'd17,
+    MEM_HOST_SLOT3   = 6'd18,
+    MEM_HOST_SLOT4   = 6'd19,
+    MEM_HOST_SLOT5   = 6'd20,
+    MEM_HOST_SLOT6   = 6'd21,
     MEM_HOST_SLOT7   = 6'd22,
     MEM_LP_GOLDEN    = 6'd23,
     MEM_LP_ARRAY     = 6'd24,
     MEM_ACL_ROOT     = 6'd25,
     MEM_ACL_L2       = 6'd26,
+    MEM_ACL_L3       = 6'd27,
+    MEM_ACL_L4       = 6'd28,
+    MEM_ACL_L5       = 6'd29,
+    MEM_ACL_L6       = 6'd30,
+    MEM_ACL_L7       = 6'd31,
+    MEM_ACL_L8       = 6'd32,
     MEM_ACL_L9       = 6'd33,
     MEM_ACL_LANE0    = 6'd34,
+    MEM_ACL_LANE1    = 6'd35,
+    MEM_ACL_LANE2    = 6'd36,
+    MEM_ACL_LANE3    = 6'd37,
+    MEM_ACL_LANE4    = 6'd38,
+    MEM_ACL_LANE5    = 6'd39,
+    MEM_ACL_LANE6    = 6'd40,
     MEM_ACL_LANE7    = 6'd41,
     MEM_RULE_COUNTER = 6'd42,
     MEM_NH_COUNTER   = 6'd43,
+    MEM_ACL_VERSION  = 6'd44,  // ACL_SWITCH, performed at the intake
     MEM_BARRIER      = 6'd63
   } mem_id_e;
 
@@ -187,12 +254,25 @@ package uaru_pkg;
   localparam int unsigned StageResult = StageNextHop + 3;  // 50
   localparam int unsigned StageRetire = StageResult;  // every table read is done
   localparam int unsigned MemReadCycles = 2;
+  localparam int unsigned StageVersion = 1;  // ACL version flip and sample
+  localparam int unsigned StageHostBucket = 10;  // host slot banks
+  localparam int unsigned StageLongPrefix = 6;  // compare array and its golden copy
+  localparam int unsigned StageAclRoot = StageIntakeOut;  // 4
+  localparam int unsigned AclLevelCycles = 3;
+  localparam int unsigned StageAclLane = StageAclRoot + AclLevels * AclLevelCycles;  // 31
+  localparam int unsigned StageAclOut = StageRouteOut;  // 40, meets the route result
+  localparam int unsigned StageCounter = StageResult;  // 50, counter read of the RMW
   localparam int unsigned Latency = StageResult + 3;  // 53 clocks from acceptance to tvalid
   localparam int unsigned ResultFifoDepth = 64;
   localparam int unsigned GraceCycles = 64;
 
   function automatic int unsigned trie_level_stage(input int unsigned level);
     return StageTrieL1 + (level - 1) * TrieLevelCycles;
+  endfunction
+
+  // Level 1 is the root bank
+  function automatic int unsigned acl_level_stage(input int unsigned level);
+    return StageAclRoot + (level - 1) * AclLevelCycles;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -231,6 +311,8 @@ package uaru_pkg;
     logic                  write;
     logic                  raw;     // write check bits as given, read returns the raw word
     logic                  commit;  // the command's visible write
+    logic                  clear;   // counter read that also clears
+    logic                  flip;    // counter inject: XOR wcheck and wdata into the stored word
     logic [MaintCheckW-1:0] wcheck;
     logic [MaintDataW-1:0] wdata;
   } maint_req_t;
@@ -400,6 +482,166 @@ package uaru_pkg;
   } ecmp_group_t;
 
   // ---------------------------------------------------------------------------
+  // HOST AND LONG-PREFIX TABLE WORDS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HostBucketW = $clog2(HostBuckets);
+  localparam int unsigned LongPrefixIdxW = $clog2(LongPrefixEntries);
+  localparam int unsigned HostSlotW = 156;
+  localparam int unsigned HostHashLatency = 3;  // uaru_host_hash, input to bucket indexes
+  localparam int unsigned LongPrefixW = 163;
+
+  // One slot of a host bucket. An IPv4 address sits in bits 31:0, upper bits zero.
+  typedef struct packed {
+    logic             valid;    // 155
+    family_e          family;   // 154
+    logic [VrfW-1:0]  vrf;      // 153:146
+    route_res_t       result;   // 145:128
+    logic [AddrW-1:0] addr;     // 127:0
+  } host_slot_t;
+
+  // One IPv6 /65 to /127 route. Prefix bits beyond the length are zero.
+  typedef struct packed {
+    logic                  valid;   // 162
+    logic [VrfW-1:0]       vrf;     // 161:154
+    logic [PrefixLenW-1:0] length;  // 153:146
+    route_res_t            result;  // 145:128
+    logic [AddrW-1:0]      prefix;  // 127:0
+  } lp_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // ACL WORDS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned AclTableW = $clog2(AclTables);
+  localparam int unsigned AclNodeAddrW = 12;  // full-size level bank
+  localparam int unsigned AclRowW = 11;  // full-size rule rows
+  localparam int unsigned AclLaneW = $clog2(AclLanes);
+  localparam int unsigned AclNodeW = 64;
+  localparam int unsigned AclActionW = 25;
+  localparam int unsigned AclRootW = AclNodeW + AclActionW + 2;  // 91
+  localparam int unsigned AclLaneWordW = 512;
+  localparam int unsigned AclRule4W = 256;
+  localparam int unsigned AclRule6W = 452;
+  localparam int unsigned AclCutIdxMaxW = 8;  // total width of the cuts of one node
+  localparam int unsigned PortClassW = 8;
+  localparam int unsigned PriorityW = 16;
+
+  typedef enum logic [2:0] {
+    ACL_F_SRC_ADDR   = 3'd0,
+    ACL_F_DST_ADDR   = 3'd1,
+    ACL_F_SRC_PORT   = 3'd2,
+    ACL_F_DST_PORT   = 3'd3,
+    ACL_F_PROTO      = 3'd4,
+    ACL_F_DSCP       = 3'd5,
+    ACL_F_TCP_FLAGS  = 3'd6,
+    ACL_F_PORT_CLASS = 3'd7
+  } acl_field_e;
+
+  // Field bits [offset + width - 1 : offset], fields LSB aligned; width 0 is unused
+  typedef struct packed {
+    acl_field_e field;   // 13:11
+    logic [6:0] offset;  // 10:4
+    logic [3:0] width;   // 3:0
+  } acl_cut_t;
+
+  typedef enum logic [1:0] {
+    ACL_NODE_EMPTY    = 2'd0,
+    ACL_NODE_INTERNAL = 2'd1,
+    ACL_NODE_LEAF     = 2'd2
+  } acl_node_kind_e;
+
+  // Internal node. The child index is {cut0, cut1, cut2} bits, cut0 on top.
+  typedef struct packed {
+    logic [7:0]              reserved;    // 63:56
+    logic [AclNodeAddrW-1:0] child_base;  // 55:44, word in the next level bank
+    acl_cut_t                cut2;        // 43:30
+    acl_cut_t                cut1;        // 29:16
+    acl_cut_t                cut0;        // 15:2
+    acl_node_kind_e          kind;        // 1:0
+  } acl_internal_t;
+
+  // Leaf. Slot s is lane s/2, half s%2 for IPv4 and lane s for IPv6.
+  typedef struct packed {
+    logic [34:0]                reserved;   // 63:29
+    logic [AclSlotsPerRow-1:0]  slot_mask;  // 28:13, at most 8 bits set
+    logic [AclRowW-1:0]         row;        // 12:2
+    acl_node_kind_e             kind;       // 1:0
+  } acl_leaf_t;
+
+  typedef struct packed {
+    logic           deny;      // 24
+    logic           redirect;  // 23
+    logic           count;     // 22
+    logic [QosW-1:0] qos;      // 21:18
+    route_res_t     target;    // 17:0, redirect target
+  } acl_action_t;
+
+  // Root word at address {table, version}
+  typedef struct packed {
+    logic                valid;           // 90, an invalid root applies no ACL
+    family_e             family;          // 89
+    acl_action_t         default_action;  // 88:64
+    logic [AclNodeW-1:0] node;            // 63:0, internal, leaf or empty
+  } acl_root_t;
+
+  typedef struct packed {
+    logic                  valid;            // 255
+    acl_action_t           action;           // 254:230
+    logic [RuleIdW-1:0]    rule_id;          // 229:216
+    logic [PriorityW-1:0]  rank;             // 215:200, lowest wins
+    logic [PortClassW-1:0] port_class_mask;  // 199:192
+    logic [PortClassW-1:0] port_class;       // 191:184
+    logic [TcpFlagsW-1:0]  tcp_flags_mask;   // 183:176
+    logic [TcpFlagsW-1:0]  tcp_flags;        // 175:168
+    logic [DscpW-1:0]      dscp_mask;        // 167:162
+    logic [DscpW-1:0]      dscp;             // 161:156
+    logic [ProtoW-1:0]     proto_mask;       // 155:148
+    logic [ProtoW-1:0]     proto;            // 147:140
+    logic [PortW-1:0]      dst_port_hi;      // 139:124
+    logic [PortW-1:0]      dst_port_lo;      // 123:108
+    logic [PortW-1:0]      src_port_hi;      // 107:92
+    logic [PortW-1:0]      src_port_lo;      // 91:76
+    logic [5:0]            dst_len;          // 75:70, 0 to 32
+    logic [5:0]            src_len;          // 69:64, 0 to 32
+    logic [Ipv4W-1:0]      dst_prefix;       // 63:32
+    logic [Ipv4W-1:0]      src_prefix;       // 31:0
+  } acl_rule4_t;
+
+  typedef struct packed {
+    logic [AclLaneWordW-AclRule6W-1:0] reserved;  // 511:452
+    logic                  valid;            // 451
+    acl_action_t           action;           // 450:426
+    logic [RuleIdW-1:0]    rule_id;          // 425:412
+    logic [PriorityW-1:0]  rank;             // 411:396
+    logic [PortClassW-1:0] port_class_mask;  // 395:388
+    logic [PortClassW-1:0] port_class;       // 387:380
+    logic [TcpFlagsW-1:0]  tcp_flags_mask;   // 379:372
+    logic [TcpFlagsW-1:0]  tcp_flags;        // 371:364
+    logic [DscpW-1:0]      dscp_mask;        // 363:358
+    logic [DscpW-1:0]      dscp;             // 357:352
+    logic [ProtoW-1:0]     proto_mask;       // 351:344
+    logic [ProtoW-1:0]     proto;            // 343:336
+    logic [PortW-1:0]      dst_port_hi;      // 335:320
+    logic [PortW-1:0]      dst_port_lo;      // 319:304
+    logic [PortW-1:0]      src_port_hi;      // 303:288
+    logic [PortW-1:0]      src_port_lo;      // 287:272
+    logic [7:0]            dst_len;          // 271:264, 0 to 128
+    logic [7:0]            src_len;          // 263:256, 0 to 128
+    logic [AddrW-1:0]      dst_prefix;       // 255:128
+    logic [AddrW-1:0]      src_prefix;       // 127:0
+  } acl_rule6_t;
+
+  // ---------------------------------------------------------------------------
+  // COUNTER WORDS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CounterW = 64;
+  localparam int unsigned CounterWordW = 2 * CounterW;
+
+  typedef struct packed {
+    logic [CounterW-1:0] bytes;    // 127:64
+    logic [CounterW-1:0] packets;  // 63:0
+  } counter_word_t;
+
+  // ---------------------------------------------------------------------------
   // LOOKUP PIPELINE RECORDS
   // ---------------------------------------------------------------------------
   // Intake output at StageIntakeOut
@@ -428,6 +670,43 @@ package uaru_pkg;
     route_res_t            result;
     logic [PrefixLenW-1:0] match_len;
   } route_out_t;
+
+  // ACL key at StageIntakeOut, beside the route key
+  typedef struct packed {
+    slot_t                 slot;
+    family_e               family;
+    logic                  enable;    // the profile's ACL enable for the key's family
+    logic [AclTableW-1:0]  table_id;  // the profile's table for the key's family
+    logic                  version;   // active version sampled at StageVersion
+    logic [AddrW-1:0]      src_addr;
+    logic [AddrW-1:0]      dst_addr;
+    logic [PortW-1:0]      src_port;
+    logic [PortW-1:0]      dst_port;
+    logic [ProtoW-1:0]     proto;
+    logic [DscpW-1:0]      dscp;
+    logic [TcpFlagsW-1:0]  tcp_flags;
+    logic [PortClassW-1:0] port_class;
+  } acl_key_t;
+
+  // Walker to leaf matcher at StageAclLane
+  typedef struct packed {
+    acl_key_t                  key;
+    logic                      apply;           // enabled and the root valid
+    logic                      error;           // uncorrectable read or root of the other family
+    logic                      leaf;            // a leaf was reached
+    logic [AclRowW-1:0]        row;
+    logic [AclSlotsPerRow-1:0] slot_mask;
+    acl_action_t               default_action;
+  } acl_walk_out_t;
+
+  // Leaf matcher to the merge at StageAclOut
+  typedef struct packed {
+    logic               apply;
+    logic               error;
+    logic               hit;      // a rule matched
+    acl_action_t        action;   // the rule's action, or the default action without a hit
+    logic [RuleIdW-1:0] rule_id;  // zero without a hit
+  } acl_out_t;
 
   // Root table word address
   function automatic logic [8:0] trie_root_addr(input family_e family, input logic [VrfW-1:0] vrf);
@@ -529,6 +808,65 @@ package uaru_pkg;
     mem_id_e                 mem;         // 5:0
   } cmd_mem_t;
 
+  // ACL_NODE: one word of cut level 2 to 9
+  typedef struct packed {
+    logic [CmdPayloadW-1:128] unused;
+    logic [AclNodeW-1:0]      node;          // 127:64
+    logic [63:20]             reserved_20;
+    logic [AclNodeAddrW-1:0]  addr;          // 19:8
+    logic [3:0]               reserved_4;
+    logic [3:0]               level;         // 3:0, 2 to 9
+  } cmd_acl_node_t;
+
+  // ACL_ROOT: root word {table, version}
+  typedef struct packed {
+    logic [CmdPayloadW-1:96+AclRootW] unused;
+    logic [AclRootW-1:0]      root;         // 186:96
+    logic [95:9]              reserved_9;
+    logic                     version;      // 8
+    logic [1:0]               reserved_6;
+    logic [AclTableW-1:0]     table_id;     // 5:0
+  } cmd_acl_root_t;
+
+  // ACL_RULE: one lane word. The family selects the format checks.
+  typedef struct packed {
+    logic [AclLaneWordW-1:0]  word;         // 607:96
+    logic [95:25]             reserved_25;
+    family_e                  family;       // 24
+    logic [23:19]             reserved_19;
+    logic [AclRowW-1:0]       row;          // 18:8
+    logic [4:0]               reserved_3;
+    logic [AclLaneW-1:0]      lane;         // 2:0
+  } cmd_acl_rule_t;
+
+  // ACL_SWITCH
+  typedef struct packed {
+    logic [CmdPayloadW-1:6]   unused;
+    logic [AclTableW-1:0]     table_id;     // 5:0
+  } cmd_acl_switch_t;
+
+  // COUNTER_READ
+  typedef struct packed {
+    logic [CmdPayloadW-1:33]  unused;
+    logic                     clear;        // 32
+    logic [MaintAddrW-1:0]    index;        // 31:8
+    logic [1:0]               reserved_6;
+    mem_id_e                  mem;          // 5:0, rule or next-hop counters
+  } cmd_counter_t;
+
+  // MEM_INJECT. Bit i below the word's data width is data bit i, above it
+  // check bit i - width.
+  typedef struct packed {
+    logic [CmdPayloadW-1:58]  unused;
+    logic [9:0]               bit_b;        // 57:48
+    logic                     two_bits;     // 47, flip bit_b too
+    logic [4:0]               reserved_42;
+    logic [9:0]               bit_a;        // 41:32
+    logic [MaintAddrW-1:0]    addr;         // 31:8
+    logic [1:0]               reserved_6;
+    mem_id_e                  mem;          // 5:0
+  } cmd_inject_t;
+
   localparam int unsigned CplDataW = 32;
 
   typedef struct packed {
@@ -574,6 +912,16 @@ package uaru_pkg;
       MEM_NEXT_HOP: return NextHopDepth;
       MEM_ECMP_GROUP: return EcmpGroupDepth;
       MEM_ECMP_MEMBER: return EcmpMemberDepth;
+      MEM_HOST_SLOT0, MEM_HOST_SLOT1, MEM_HOST_SLOT2, MEM_HOST_SLOT3, MEM_HOST_SLOT4,
+      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7: return HostBuckets;
+      MEM_LP_GOLDEN, MEM_LP_ARRAY: return LongPrefixEntries;
+      MEM_ACL_ROOT: return AclRootDepth;
+      MEM_ACL_L2, MEM_ACL_L3, MEM_ACL_L4, MEM_ACL_L5, MEM_ACL_L6, MEM_ACL_L7, MEM_ACL_L8,
+      MEM_ACL_L9: return AclNodeDepth;
+      MEM_ACL_LANE0, MEM_ACL_LANE1, MEM_ACL_LANE2, MEM_ACL_LANE3, MEM_ACL_LANE4, MEM_ACL_LANE5,
+      MEM_ACL_LANE6, MEM_ACL_LANE7: return AclRows;
+      MEM_RULE_COUNTER: return RuleCounterDepth;
+      MEM_NH_COUNTER: return NhCounterDepth;
       default: return 0;
     endcase
   endfunction
@@ -587,6 +935,15 @@ package uaru_pkg;
       MEM_NEXT_HOP: return NextHopW;
       MEM_ECMP_GROUP: return EcmpGroupW;
       MEM_ECMP_MEMBER: return EcmpMemberW;
+      MEM_HOST_SLOT0, MEM_HOST_SLOT1, MEM_HOST_SLOT2, MEM_HOST_SLOT3, MEM_HOST_SLOT4,
+      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7: return HostSlotW;
+      MEM_LP_GOLDEN, MEM_LP_ARRAY: return LongPrefixW;
+      MEM_ACL_ROOT: return AclRootW;
+      MEM_ACL_L2, MEM_ACL_L3, MEM_ACL_L4, MEM_ACL_L5, MEM_ACL_L6, MEM_ACL_L7, MEM_ACL_L8,
+      MEM_ACL_L9: return AclNodeW;
+      MEM_ACL_LANE0, MEM_ACL_LANE1, MEM_ACL_LANE2, MEM_ACL_LANE3, MEM_ACL_LANE4, MEM_ACL_LANE5,
+      MEM_ACL_LANE6, MEM_ACL_LANE7: return AclLaneWordW;
+      MEM_RULE_COUNTER, MEM_NH_COUNTER: return CounterWordW;
       default: return 0;
     endcase
   endfunction
@@ -608,6 +965,22 @@ package uaru_pkg;
       MEM_ECMP_GROUP: return StageEcmpGroup;
       MEM_ECMP_MEMBER: return StageEcmpMember;
       MEM_NEXT_HOP: return StageNextHop;
+      MEM_HOST_SLOT0, MEM_HOST_SLOT1, MEM_HOST_SLOT2, MEM_HOST_SLOT3, MEM_HOST_SLOT4,
+      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7: return StageHostBucket;
+      MEM_LP_GOLDEN, MEM_LP_ARRAY: return StageLongPrefix;
+      MEM_ACL_ROOT: return acl_level_stage(1);
+      MEM_ACL_L2: return acl_level_stage(2);
+      MEM_ACL_L3: return acl_level_stage(3);
+      MEM_ACL_L4: return acl_level_stage(4);
+      MEM_ACL_L5: return acl_level_stage(5);
+      MEM_ACL_L6: return acl_level_stage(6);
+      MEM_ACL_L7: return acl_level_stage(7);
+      MEM_ACL_L8: return acl_level_stage(8);
+      MEM_ACL_L9: return acl_level_stage(9);
+      MEM_ACL_LANE0, MEM_ACL_LANE1, MEM_ACL_LANE2, MEM_ACL_LANE3, MEM_ACL_LANE4, MEM_ACL_LANE5,
+      MEM_ACL_LANE6, MEM_ACL_LANE7: return StageAclLane;
+      MEM_RULE_COUNTER, MEM_NH_COUNTER: return StageCounter;
+      MEM_ACL_VERSION: return StageVersion;
       default: return 0;
     endcase
   endfunction
@@ -620,6 +993,23 @@ package uaru_pkg;
     return mem_id_e'(MemIdW'(level - 1));
   endfunction
 
+  function automatic mem_id_e host_slot_mem(input int unsigned bank);
+    return mem_id_e'(MemIdW'(32'(MEM_HOST_SLOT0) + bank));
+  endfunction
+
+  // Level 1 is the root bank
+  function automatic mem_id_e acl_level_mem(input int unsigned level);
+    return (level == 1) ? MEM_ACL_ROOT : mem_id_e'(MemIdW'(32'(MEM_ACL_L2) + level - 2));
+  endfunction
+
+  function automatic mem_id_e acl_lane_mem(input int unsigned lane);
+    return mem_id_e'(MemIdW'(32'(MEM_ACL_LANE0) + lane));
+  endfunction
+
+  function automatic logic mem_is_counter(input mem_id_e mem);
+    return (mem == MEM_RULE_COUNTER) || (mem == MEM_NH_COUNTER);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // CSR MAP
   // ---------------------------------------------------------------------------
@@ -630,6 +1020,7 @@ package uaru_pkg;
   localparam logic [CsrAddrW-1:0] CsrInitProgress = 12'h010;
   localparam logic [CsrAddrW-1:0] CsrConfig = 12'h014;
   localparam logic [CsrAddrW-1:0] CsrMoveLimit = 12'h018;
+  localparam logic [CsrAddrW-1:0] CsrBucketBudget = 12'h01C;
   localparam logic [CsrAddrW-1:0] CsrIrqStatus = 12'h020;
   localparam logic [CsrAddrW-1:0] CsrIrqEnable = 12'h024;
   localparam logic [CsrAddrW-1:0] CsrKeysLo = 12'h030;
@@ -645,6 +1036,16 @@ package uaru_pkg;
   localparam logic [CsrAddrW-1:0] CsrErrLogEntry0 = 12'h064;
   localparam logic [CsrAddrW-1:0] CsrErrLogEntry1 = 12'h068;
   localparam logic [CsrAddrW-1:0] CsrErrLogPop = 12'h06C;
+  localparam logic [CsrAddrW-1:0] CsrScrubControl = 12'h070;
+  localparam logic [CsrAddrW-1:0] CsrScrubInterval = 12'h074;
+  localparam logic [CsrAddrW-1:0] CsrScrubTimer = 12'h078;
+  localparam logic [CsrAddrW-1:0] CsrScrubPosition = 12'h07C;
+  localparam logic [CsrAddrW-1:0] CsrHostRoutes = 12'h0B0;
+  localparam logic [CsrAddrW-1:0] CsrLongPrefixRoutes = 12'h0B4;
+  localparam logic [CsrAddrW-1:0] CsrAclVersionLo = 12'h0B8;
+  localparam logic [CsrAddrW-1:0] CsrAclVersionHi = 12'h0BC;
+  localparam logic [CsrAddrW-1:0] CsrScrubPasses = 12'h0C0;
+  localparam logic [CsrAddrW-1:0] CsrCuckooMoves = 12'h0C4;
   localparam logic [CsrAddrW-1:0] CsrAllocFreeBase = 12'h080;  // 11 words: banks 2 to 11, results
   localparam logic [CsrAddrW-1:0] CsrProfileBase = 12'h100;  // 64 words
 
@@ -652,6 +1053,8 @@ package uaru_pkg;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam int unsigned NumAllocator = 11;
   localparam logic [3:0] MoveLimitDefault = 4'd8;
+  localparam logic [7:0] BucketBudgetDefault = 8'd64;
+  localparam logic [15:0] ScrubIntervalDefault = 16'd64;
 
   typedef struct packed {
     logic [31:0] value;

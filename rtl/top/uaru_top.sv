@@ -53,9 +53,6 @@ module uaru_top
   output logic irq
 );
 
-  localparam int unsigned RouteEccPorts = 12;
-  localparam int unsigned NexthopEccPorts = 3;
-
   // RESET
   logic rst_sync_n;
 
@@ -123,6 +120,25 @@ module uaru_top
   logic        fabric_csr_irq_uncorrectable;
   logic        fabric_csr_irq_overflow;
 
+  logic        [    NumExecutor-1:0] host_exe_start;
+  cmd_t                             host_exe_cmd;
+  logic        [    NumExecutor-1:0] exe_host_done;
+  cmd_status_e                      exe_host_status     [NumExecutor];
+  logic        [       CplDataW-1:0] exe_host_data       [NumExecutor];
+  logic        [     BeatCountW-1:0] exe_host_beats      [NumExecutor];
+  logic        [    NumExecutor-1:0] exe_cpl_read_valid;
+  logic        [     MaintDataW-1:0] exe_cpl_read_data   [NumExecutor];
+  logic        [                7:0] csr_route_bucket_budget;
+  logic        [               31:0] route_csr_host_routes;
+  logic        [               31:0] route_csr_lp_routes;
+  logic        [               31:0] route_csr_cuckoo_moves;
+  logic        [      AclTables-1:0] intake_csr_acl_version;
+  logic                             csr_scrub_enable;
+  logic        [               15:0] csr_scrub_interval;
+  logic        [               15:0] csr_scrub_timer;
+  logic        [               31:0] scrub_csr_position;
+  logic        [               31:0] scrub_csr_passes;
+
   logic        host_route_cmd_valid;
   cmd_t        host_route_cmd;
   logic        route_host_cmd_ready;
@@ -149,19 +165,49 @@ module uaru_top
   assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp;
 
   always_comb begin
+    for (int unsigned index = 0; index < NumEccPort; index++) begin
+      ram_fabric_ecc[index] = '0;
+    end
     for (int unsigned index = 0; index < RouteEccPorts; index++) begin
-      ram_fabric_ecc[index] = route_fabric_ecc[index];
+      ram_fabric_ecc[EccBaseRoute+index] = route_fabric_ecc[index];
     end
     for (int unsigned index = 0; index < NexthopEccPorts; index++) begin
-      ram_fabric_ecc[RouteEccPorts+index] = nexthop_fabric_ecc[index];
+      ram_fabric_ecc[EccBaseNexthop+index] = nexthop_fabric_ecc[index];
     end
   end
+
+  // UNITS NOT YET CONNECTED
+  // The executors, the scrubber and the host, long-prefix and ACL status are
+  // still to be wired; their commands complete UNSUPPORTED in the parser.
+  always_comb begin
+    exe_host_done = '0;
+    exe_cpl_read_valid = '0;
+    for (int unsigned index = 0; index < NumExecutor; index++) begin
+      exe_host_status[index] = ST_UNSUPPORTED;
+      exe_host_data[index] = '0;
+      exe_host_beats[index] = BeatCountW'(1);
+      exe_cpl_read_data[index] = '0;
+    end
+  end
+
+  assign route_csr_host_routes = '0;
+  assign route_csr_lp_routes = '0;
+  assign route_csr_cuckoo_moves = '0;
+  assign intake_csr_acl_version = '0;
+  assign scrub_csr_position = '0;
+  assign scrub_csr_passes = '0;
+
+  logic unused_pending_units;
+  assign unused_pending_units = ^{host_exe_start, host_exe_cmd, csr_route_bucket_budget,
+                                  csr_scrub_enable, csr_scrub_interval, csr_scrub_timer};
 
   assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
 
   // Ready of the idle requester ports is not needed
   logic unused_req_ready;
-  assign unused_req_ready = ^{fabric_req_ready[REQ_ACL], fabric_req_ready[REQ_STATS], fabric_req_ready[REQ_SCRUB]};
+  assign unused_req_ready = ^{fabric_req_ready[REQ_ACL], fabric_req_ready[REQ_STATS],
+                              fabric_req_ready[REQ_INJECT], fabric_req_ready[REQ_REPAIR],
+                              fabric_req_ready[REQ_SCRUB]};
 
   // FABRIC
   uaru_fabric u_fabric (
@@ -299,11 +345,29 @@ module uaru_top
     .route_host_cmd_ready         (route_host_cmd_ready),
     .route_host_done_valid        (route_host_done_valid),
     .route_host_done_status       (route_host_done_status),
+    .host_exe_start               (host_exe_start),
+    .host_exe_cmd                 (host_exe_cmd),
+    .exe_host_done                (exe_host_done),
+    .exe_host_status              (exe_host_status),
+    .exe_host_data                (exe_host_data),
+    .exe_host_beats               (exe_host_beats),
+    .exe_cpl_read_valid           (exe_cpl_read_valid),
+    .exe_cpl_read_data            (exe_cpl_read_data),
     .fabric_init_done             (fabric_init_done),
     .fabric_csr_init_progress     (fabric_csr_init_progress),
     .csr_intake_profile           (csr_intake_profile),
     .csr_route_move_limit         (csr_route_move_limit),
+    .csr_route_bucket_budget      (csr_route_bucket_budget),
     .route_csr_alloc_free         (route_csr_alloc_free),
+    .route_csr_host_routes        (route_csr_host_routes),
+    .route_csr_lp_routes          (route_csr_lp_routes),
+    .route_csr_cuckoo_moves       (route_csr_cuckoo_moves),
+    .intake_csr_acl_version       (intake_csr_acl_version),
+    .csr_scrub_enable             (csr_scrub_enable),
+    .csr_scrub_interval           (csr_scrub_interval),
+    .csr_scrub_timer              (csr_scrub_timer),
+    .scrub_csr_position           (scrub_csr_position),
+    .scrub_csr_passes             (scrub_csr_passes),
     .intake_csr_key_accepted      (intake_csr_key_accepted),
     .intake_csr_bubble_forced     (intake_csr_bubble_forced),
     .output_csr_result_sent       (output_csr_result_sent),

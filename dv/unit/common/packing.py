@@ -24,7 +24,7 @@ class Layout:
 
 SLOT = Layout(("valid", 1), ("key", 1), ("seq", 16), ("key_num", 32))
 MAINT_REQ = Layout(("requester", 3), ("mem", 6), ("addr", 24), ("write", 1), ("raw", 1),
-                   ("commit", 1), ("wcheck", 16), ("wdata", 512))
+                   ("commit", 1), ("clear", 1), ("flip", 1), ("wcheck", 16), ("wdata", 512))
 MAINT_HEAD = Layout(("valid", 1), ("min_seq", 16), ("req", MAINT_REQ.width))
 MAINT_DONE = Layout(("valid", 1), ("seq", 16), ("key_num", 32))
 MAINT_RSP = Layout(("valid", 1), ("requester", 3), ("mem", 6), ("addr", 24), ("err_corr", 1),
@@ -35,7 +35,7 @@ ECC_EVENT = Layout(("valid", 1), ("uncorr", 1), ("source", 2), ("mem", 6), ("add
                    ("syndrome", 16))
 INIT_BUS = Layout(("active", 1), ("addr", 24))
 
-REQ_HOST, REQ_ROUTE, REQ_ACL, REQ_STATS, REQ_SCRUB = range(5)
+REQ_HOST, REQ_ROUTE, REQ_ACL, REQ_STATS, REQ_INJECT, REQ_REPAIR, REQ_SCRUB = range(7)
 ECC_SRC_LOOKUP, ECC_SRC_MAINT, ECC_SRC_SCRUB = range(3)
 MEM_BARRIER = 63
 

@@ -16,8 +16,8 @@ from packing import (ECC_EVENT, INIT_BUS, MAINT_DONE, MAINT_HEAD, MAINT_PERF,  #
                      MAINT_REQ, MAINT_RSP, MEM_BARRIER, SLOT, seq_ge)
 from unit_build import REPO, filelist, package, run_unit  # noqa: E402
 
-NUM_REQUESTER = 5
-NUM_ECC_PORT = 15
+NUM_REQUESTER = 7
+NUM_ECC_PORT = 44
 RETIRE_STAGE = 50
 QUEUE_LIMIT = 5  # head register plus four queue entries
 MAX_DEPTH_SMALL = 2048  # deepest memory of the small build

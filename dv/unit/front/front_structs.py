@@ -29,7 +29,7 @@ ROUTE_OUT = [
 
 MAINT_REQ = [
     ("requester", 3), ("mem", 6), ("addr", 24), ("write", 1), ("raw", 1), ("commit", 1),
-    ("wcheck", 16), ("wdata", 512),
+    ("clear", 1), ("flip", 1), ("wcheck", 16), ("wdata", 512),
 ]
 
 MAINT_HEAD = [("valid", 1), ("min_seq", 16)] + MAINT_REQ

@@ -30,7 +30,7 @@ REQ_HOST, REQ_ROUTE, REQ_ACL, REQ_STATS, REQ_SCRUB = 0, 1, 2, 3, 4
 
 MEM_TRIE_L1, MEM_ROUTE_RESULT = 0, 11
 MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER = 12, 13, 14
-MEM_HOST_SLOT0, MEM_ACL_ROOT, MEM_NH_COUNTER = 15, 25, 43
+MEM_ACL_VERSION, MEM_UNUSED_ID = 44, 50
 MEM_BARRIER = 63
 
 # Table depths of the full-size build, or of the small test build
@@ -80,7 +80,7 @@ class Layout:
 
 
 MAINT_REQ = Layout([("requester", 3), ("mem", 6), ("addr", 24), ("write", 1), ("raw", 1),
-                    ("commit", 1), ("wcheck", 16), ("wdata", 512)])
+                    ("commit", 1), ("clear", 1), ("flip", 1), ("wcheck", 16), ("wdata", 512)])
 MAINT_PERF = Layout([("valid", 1), ("requester", 3), ("write", 1), ("commit", 1), ("seq", 16),
                      ("key_num", 32)])
 MAINT_RSP = Layout([("valid", 1), ("requester", 3), ("mem", 6), ("addr", 24), ("err_corr", 1),

@@ -11,7 +11,7 @@ from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFra
 from cocotbext.axi.constants import AxiResp
 
 from host_env import (CMD_BEATS, LATENCY, MEM_BARRIER, MEM_DEPTH, MEM_ECMP_GROUP,
-                      MEM_ECMP_MEMBER, MEM_HOST_SLOT0, MEM_NEXT_HOP, MEM_NH_COUNTER,
+                      MEM_ECMP_MEMBER, MEM_UNUSED_ID, MEM_NEXT_HOP, MEM_ACL_VERSION,
                       MEM_ROUTE_RESULT, MEM_TRIE_L1, MEM_WIDTH, OP_ACL_NODE, OP_ACL_RULE,
                       OP_COUNTER_READ, OP_ECMP_GROUP, OP_ECMP_MEMBER, OP_MEM_INJECT, OP_MEM_READ,
                       OP_MEM_WRITE, OP_NH_WRITE, OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD,
@@ -37,6 +37,7 @@ MAPPED = {CSR_ID, CSR_VERSION, CSR_CONTROL, CSR_STATUS, CSR_INIT_PROGRESS, CSR_C
           CSR_RESULTS_LO, CSR_RESULTS_HI, CSR_BUBBLES, CSR_COMMANDS, CSR_COMPLETIONS,
           CSR_ECC_CORRECTED, CSR_ECC_UNCORRECTABLE, CSR_ERRLOG_STATUS, CSR_ERRLOG_ENTRY0,
           CSR_ERRLOG_ENTRY1, CSR_ERRLOG_POP}
+MAPPED |= {0x01C, 0x070, 0x074, 0x078, 0x07C, 0x0B0, 0x0B4, 0x0B8, 0x0BC, 0x0C0, 0x0C4}
 MAPPED |= {CSR_ALLOC_FREE + 4 * i for i in range(NUM_ALLOCATOR)}
 MAPPED |= {CSR_PROFILE + 4 * i for i in range(NUM_PROFILE)}
 
@@ -351,7 +352,7 @@ async def test_csr_write_read_and_errors(dut):
         assert await env.write(addr, 0xFFFFFFFF) == AxiResp.OKAY
         assert (await env.read(addr))[0] == before
     # Unmapped addresses answer SLVERR on read and write
-    unmapped = [0x01C, 0x028, 0x02C, 0x04C, 0x058, 0x05C, 0x070, 0x07C, 0x0AC, 0x0FC, 0x200,
+    unmapped = [0x028, 0x02C, 0x04C, 0x058, 0x05C, 0x0AC, 0x0C8, 0x0FC, 0x200,
                 0x7FC, 0xFFC]
     for addr in unmapped:
         assert addr not in MAPPED
@@ -523,8 +524,8 @@ async def test_table_and_memory_commands(dut):
     await env.send(OP_MEM_WRITE, 10, mem_payload(MEM_ROUTE_RESULT, 9, check=0x1FF, data=root))
     await env.send(OP_MEM_READ, 11, mem_payload(MEM_ROUTE_RESULT, 9))
     await env.send(OP_MEM_READ, 12, mem_payload(MEM_TRIE_L1, 512))             # address
-    await env.send(OP_MEM_READ, 13, mem_payload(MEM_HOST_SLOT0, 0))            # not built
-    await env.send(OP_MEM_WRITE, 14, mem_payload(MEM_NH_COUNTER, 0, data=1))   # not built
+    await env.send(OP_MEM_READ, 13, mem_payload(MEM_UNUSED_ID, 0))             # not built
+    await env.send(OP_MEM_WRITE, 14, mem_payload(MEM_ACL_VERSION, 0, data=1))  # not a memory
     await env.send(OP_MEM_WRITE, 15, mem_payload(MEM_BARRIER, 0, data=1))      # not built
     await env.send(OP_MEM_READ, 16, mem_payload(MEM_ECMP_MEMBER, 65535))
     await env.send(OP_SYNC, 17)
@@ -637,7 +638,7 @@ async def test_random_mix(dut):
     ops = [OP_NH_WRITE, OP_ECMP_GROUP, OP_ECMP_MEMBER, OP_MEM_READ, OP_MEM_WRITE, OP_SYNC,
            OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD, OP_ACL_NODE, OP_COUNTER_READ]
     mems = [MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER, MEM_ROUTE_RESULT, MEM_TRIE_L1, 5,
-            MEM_HOST_SLOT0]
+            MEM_UNUSED_ID]
     for tag in range(150):
         opcode = rng.choice(ops)
         if opcode in (OP_MEM_READ, OP_MEM_WRITE):

@@ -66,6 +66,25 @@ module uaru_host_if_tb
   profile_t    csr_intake_profile   [NumProfile];
   logic [31:0] route_csr_alloc_free [NumAllocator];
 
+  // Executors, scrubber and table status stay idle in this bench
+  logic        [NumExecutor-1:0] host_exe_start;
+  cmd_t                          host_exe_cmd;
+  cmd_status_e                   exe_host_status   [NumExecutor];
+  logic        [   CplDataW-1:0] exe_host_data     [NumExecutor];
+  logic        [ BeatCountW-1:0] exe_host_beats    [NumExecutor];
+  logic        [ MaintDataW-1:0] exe_cpl_read_data [NumExecutor];
+  logic        [            7:0] csr_route_bucket_budget;
+  logic                          csr_scrub_enable;
+  logic        [           15:0] csr_scrub_interval;
+  logic        [           15:0] csr_scrub_timer;
+
+  for (genvar index = 0; index < NumExecutor; index++) begin : gen_exe
+    assign exe_host_status[index] = ST_UNSUPPORTED;
+    assign exe_host_data[index] = '0;
+    assign exe_host_beats[index] = BeatCountW'(1);
+    assign exe_cpl_read_data[index] = '0;
+  end
+
   for (genvar index = 0; index < NumProfile; index++) begin : gen_profile
     assign csr_intake_profile_flat[32*index+:32] = csr_intake_profile[index];
   end
@@ -117,6 +136,24 @@ module uaru_host_if_tb
       .route_host_cmd_ready        (route_host_cmd_ready),
       .route_host_done_valid       (route_host_done_valid),
       .route_host_done_status      (cmd_status_e'(route_host_done_status)),
+      .host_exe_start              (host_exe_start),
+      .host_exe_cmd                (host_exe_cmd),
+      .exe_host_done               ('0),
+      .exe_host_status             (exe_host_status),
+      .exe_host_data               (exe_host_data),
+      .exe_host_beats              (exe_host_beats),
+      .exe_cpl_read_valid          ('0),
+      .exe_cpl_read_data           (exe_cpl_read_data),
+      .csr_route_bucket_budget     (csr_route_bucket_budget),
+      .route_csr_host_routes       ('0),
+      .route_csr_lp_routes         ('0),
+      .route_csr_cuckoo_moves      ('0),
+      .intake_csr_acl_version      ('0),
+      .csr_scrub_enable            (csr_scrub_enable),
+      .csr_scrub_interval          (csr_scrub_interval),
+      .csr_scrub_timer             (csr_scrub_timer),
+      .scrub_csr_position          ('0),
+      .scrub_csr_passes            ('0),
       .fabric_init_done            (fabric_init_done),
       .fabric_csr_init_progress    (fabric_csr_init_progress),
       .csr_intake_profile          (csr_intake_profile),

@@ -85,6 +85,8 @@ MAINT_REQ = Struct(
     ("write", 1),
     ("raw", 1),
     ("commit", 1),
+    ("clear", 1),
+    ("flip", 1),
     ("wcheck", 16),
     ("wdata", 512),
 )
