@@ -98,7 +98,7 @@ class OrderBench:
             mem = rng.choice(list(self.mems))
         return dict(requester=requester, mem=mem, addr=rng.randrange(1 << 12),
                     write=int(rng.random() < 0.6), raw=int(rng.random() < 0.1),
-                    commit=int(rng.random() < 0.2), wcheck=rng.getrandbits(16),
+                    commit=int(rng.random() < 0.2), clear=0, flip=0, wcheck=rng.getrandbits(16),
                     wdata=rng.getrandbits(64))
 
     async def cycle_once(self, bubble_prob, post_prob, others_prob):

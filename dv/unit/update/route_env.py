@@ -48,12 +48,14 @@ def block_order(words):
 def decode_req(value):
     return {
         "wdata": value & mask(512),
-        "commit": (value >> 528) & 1,
-        "raw": (value >> 529) & 1,
-        "write": (value >> 530) & 1,
-        "addr": (value >> 531) & mask(24),
-        "mem": (value >> 555) & mask(6),
-        "requester": (value >> 561) & mask(3),
+        "flip": (value >> 528) & 1,
+        "clear": (value >> 529) & 1,
+        "commit": (value >> 530) & 1,
+        "raw": (value >> 531) & 1,
+        "write": (value >> 532) & 1,
+        "addr": (value >> 533) & mask(24),
+        "mem": (value >> 557) & mask(6),
+        "requester": (value >> 563) & mask(3),
     }
 
 
