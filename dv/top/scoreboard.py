@@ -287,8 +287,10 @@ class Scoreboard:
             if not result.differences(expectation.result, ignore=expectation.ignore):
                 status = result.status
                 self.result_counts[status] = self.result_counts.get(status, 0) + 1
+                self._account(record, expectation.result)
                 return
         expectation = candidates[0]
+        self._account(record, expectation.result)
         fields = result.differences(expectation.result, ignore=expectation.ignore)
         detail = ", ".join(
             f"{name} {getattr(result, name)} expected {getattr(expectation.result, name)}" for name in fields
@@ -299,6 +301,15 @@ class Scoreboard:
             f"dst {key.dst_addr:#x}, class {key.ingress_class}): {detail} [{expectation.note}]"
             f"{self._commits_near(record.number)}"
         )
+
+    def _account(self, record, expected):
+        """Counter accounting of the key in key order, from the model's result."""
+        self.model.account(record.number, expected, record.key.pkt_len & 0xFFFF)
+        self._counter_errors()
+
+    def _counter_errors(self):
+        while self.model.counter_errors:
+            self.error(self.model.counter_errors.pop(0))
 
     def _commits_near(self, number):
         """The commits just before and after key number, for failure messages."""
@@ -324,6 +335,11 @@ class Scoreboard:
         self.check_ready()
         if self.unchecked:
             self.error(f"{len(self.unchecked)} results could not be checked")
+        elif not self.in_flight:
+            self.model.settle_counters(self.keys_accepted)
+            self._counter_errors()
+            for event in self.model.counter_events:
+                self.error(f"{event.description}: commit point {event.commit_point} above the {self.keys_accepted} keys accepted")
         return not self.errors
 
     def summary(self):
@@ -332,6 +348,7 @@ class Scoreboard:
             for code, name in (
                 (consts.RES_FORWARD, "FORWARD"),
                 (consts.RES_NO_ROUTE, "NO_ROUTE"),
+                (consts.RES_DENY, "DENY"),
                 (consts.RES_LOOKUP_ERROR, "LOOKUP_ERROR"),
                 (consts.RES_BYPASS, "BYPASS"),
             )

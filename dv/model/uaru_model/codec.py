@@ -222,6 +222,7 @@ class Command:
     frame_beats: int = None
     reserved_header: int = 0  # header bits 15:12
     info: dict = field(default_factory=dict)
+    rules: tuple = ()
 
     def __post_init__(self):
         fixed = OPCODE_BEATS.get(self.opcode, 1)
@@ -355,6 +356,48 @@ def sync(tag=0):
     return Command(OP_SYNC, tag)
 
 
+def acl_node(level, addr, node, tag=0):
+    """ACL_NODE writing word addr of cut level level (2 to 9)."""
+    payload = (level & 0xF) | ((addr & 0xFFF) << 8) | ((node & ((1 << 64) - 1)) << 64)
+    return Command(OP_ACL_NODE, tag, payload, info=dict(level=level, addr=addr))
+
+
+def acl_root(table, version, root, tag=0, rules=None):
+    """ACL_ROOT writing root word {table, version}. rules is the rule list of the tree
+    below the root, which the model searches linearly (the block never sees it)."""
+    payload = (table & 0x3F) | ((version & 1) << 8) | ((root & ((1 << 91) - 1)) << 96)
+    info = dict(table=table, version=version)
+    command = Command(OP_ACL_ROOT, tag, payload, info=info)
+    command.rules = tuple(rules or ())
+    return command
+
+
+def acl_rule(lane, row, family, word, tag=0):
+    """ACL_RULE writing one 512-bit lane word."""
+    payload = (lane & 7) | ((row & 0x7FF) << 8) | ((family & 1) << 24) | ((word & ((1 << 512) - 1)) << 96)
+    return Command(OP_ACL_RULE, tag, payload, info=dict(lane=lane, row=row, family=family))
+
+
+def acl_switch(table, tag=0):
+    """ACL_SWITCH flipping the active version of table."""
+    return Command(OP_ACL_SWITCH, tag, table & 0x3F, info=dict(table=table))
+
+
+def counter_read(mem, index, clear=False, tag=0):
+    """COUNTER_READ of rule (42) or next-hop (43) counter index, with clear-on-read."""
+    payload = (mem & 0x3F) | ((index & 0xFFFFFF) << 8) | ((1 if clear else 0) << 32)
+    return Command(OP_COUNTER_READ, tag, payload, info=dict(mem=mem, index=index, clear=int(bool(clear))))
+
+
+def mem_inject(mem, addr, bit_a, bit_b=None, tag=0):
+    """MEM_INJECT flipping bit bit_a (and bit_b when given) of a stored codeword. Bit i
+    below the data width is data bit i, above it check bit i - width."""
+    payload = (mem & 0x3F) | ((addr & 0xFFFFFF) << 8) | ((bit_a & 0x3FF) << 32)
+    if bit_b is not None:
+        payload |= (1 << 47) | ((bit_b & 0x3FF) << 48)
+    return Command(OP_MEM_INJECT, tag, payload, info=dict(mem=mem, addr=addr, bit_a=bit_a, bit_b=bit_b))
+
+
 def unbuilt(opcode, tag=0, payload=0):
     """One of the opcodes that are not built yet, with its fixed beat count."""
     assert opcode in (OP_ACL_NODE, OP_ACL_RULE, OP_ACL_ROOT, OP_ACL_SWITCH, OP_COUNTER_READ, OP_MEM_INJECT)
@@ -422,8 +465,58 @@ class Completion:
         return (bits(self.data, 15, 0), bits(self.data, 27, 16), bits(self.data, 28, 28), bits(self.data, 29, 29))
 
 
+    def counter_value(self):
+        """COUNTER_READ beat 1: (packets, bytes)."""
+        return bits(self.extra, 63, 0), bits(self.extra, 127, 64)
+
+
 # PROFILES
-def profile_word(vrf=0, vrf_override=0, route_enable=1, port_class=0):
-    """32-bit PROFILE register value (ACL fields left at 0)."""
-    return (vrf & 0xFF) | ((vrf_override & 1) << 8) | ((route_enable & 1) << 9) | ((port_class & 0xFF) << 24)
+def profile_word(
+    vrf=0, vrf_override=0, route_enable=1, port_class=0, acl4_enable=0, acl4_table=0, acl6_enable=0, acl6_table=0
+):
+    """32-bit PROFILE register value."""
+    return (
+        (vrf & 0xFF)
+        | ((vrf_override & 1) << 8)
+        | ((route_enable & 1) << 9)
+        | ((acl4_enable & 1) << 10)
+        | ((acl4_table & 0x3F) << 11)
+        | ((acl6_enable & 1) << 17)
+        | ((acl6_table & 0x3F) << 18)
+        | ((port_class & 0xFF) << 24)
+    )
+
+
+# HOST TABLE BUCKETS
+def _crc32c_table():
+    table = []
+    for byte in range(256):
+        value = byte
+        for _ in range(8):
+            value = (value >> 1) ^ (0x82F63B78 if value & 1 else 0)
+        table.append(value)
+    return table
+
+
+CRC32C_TABLE = _crc32c_table()
+
+
+def crc32c(data):
+    """CRC-32C, reflected polynomial 0x82F63B78, initial value and final XOR 0xFFFFFFFF."""
+    value = 0xFFFFFFFF
+    for byte in data:
+        value = (value >> 8) ^ CRC32C_TABLE[(value ^ byte) & 0xFF]
+    return value ^ 0xFFFFFFFF
+
+
+def host_hash_bytes(vrf, family, addr):
+    """The 18 hashed bytes of a host route or key: family, VRF and 16 address bytes."""
+    width = 32 if family == FAMILY_IPV4 else 128
+    return bytes([family & 1, vrf & 0xFF]) + (addr & ((1 << width) - 1)).to_bytes(16, "big")
+
+
+def host_buckets(vrf, family, addr, buckets):
+    """(way 0 bucket, way 1 bucket) of a host route, multiply-shift of CRC-32 and CRC-32C."""
+    data = host_hash_bytes(vrf, family, addr)
+    return (zlib.crc32(data) * buckets) >> 32, (crc32c(data) * buckets) >> 32
 

@@ -84,6 +84,26 @@ UNBUILT_OPCODES = (
     OP_MEM_INJECT,
 )
 
+# UNITS
+# The units that the model expects the block to have. LEGACY_UNITS is the block before
+# the host table, long-prefix table, ACL, counters and MEM_INJECT, whose commands complete
+# with UNSUPPORTED. ALL_UNITS is the block of the full specification.
+UNIT_HOST = "host"
+UNIT_LONG_PREFIX = "long_prefix"
+UNIT_ACL = "acl"
+UNIT_COUNTERS = "counters"
+UNIT_INJECT = "inject"
+LEGACY_UNITS = frozenset()
+ALL_UNITS = frozenset((UNIT_HOST, UNIT_LONG_PREFIX, UNIT_ACL, UNIT_COUNTERS, UNIT_INJECT))
+UNIT_OPCODES = {
+    OP_ACL_NODE: UNIT_ACL,
+    OP_ACL_RULE: UNIT_ACL,
+    OP_ACL_ROOT: UNIT_ACL,
+    OP_ACL_SWITCH: UNIT_ACL,
+    OP_COUNTER_READ: UNIT_COUNTERS,
+    OP_MEM_INJECT: UNIT_INJECT,
+}
+
 # COMPLETION STATUS
 ST_OK = 0
 ST_EXISTS = 1
@@ -112,6 +132,15 @@ MEM_NEXT_HOP = 12
 MEM_ECMP_GROUP = 13
 MEM_ECMP_MEMBER = 14
 NUM_BUILT_MEMS = 15
+MEM_HOST_SLOT0 = 15  # way w slot s is MEM_HOST_SLOT0 + 4w + s
+MEM_LP_GOLDEN = 23
+MEM_LP_ARRAY = 24
+MEM_ACL_ROOT = 25
+MEM_ACL_L2 = 26  # levels 2 to 9 are 26 to 33
+MEM_ACL_LANE0 = 34  # lanes 0 to 7 are 34 to 41
+MEM_RULE_COUNTER = 42
+MEM_NH_COUNTER = 43
+NUM_MEMS = 44
 
 TRIE_ROOT_BITS = 243
 TRIE_NODE_BITS = 224
@@ -119,6 +148,21 @@ RESULT_WORD_BITS = 72
 NEXT_HOP_BITS = 32
 ECMP_GROUP_BITS = 32
 ECMP_MEMBER_BITS = 16
+HOST_SLOT_BITS = 156
+LONG_PREFIX_BITS = 163
+ACL_ROOT_BITS = 91
+ACL_NODE_BITS = 64
+ACL_LANE_BITS = 512
+COUNTER_BITS = 128
+
+HOST_WAYS = 2
+HOST_SLOTS = 4
+ACL_TABLES = 64
+ACL_LANES = 8
+ACL_SLOTS_PER_ROW = 16
+ACL_MAX_LEAF_RULES = 8
+ACL_CUT_LEVELS = 8
+ACL_CUT_BITS = 8
 
 MAX_SLOT_COUNT = 4096
 NUM_VRF = 256
@@ -132,6 +176,12 @@ SIZES = {
         "next_hop": 65536,
         "ecmp_group": 4096,
         "ecmp_member": 65536,
+        "host_buckets": 12288,
+        "long_prefix": 128,
+        "acl_nodes": 4096,
+        "acl_rows": 2048,
+        "rule_counters": 16384,
+        "nh_counters": 65536,
     },
     "small": {
         "trie": [512, 256, 256, 512, 256, 256, 256, 256, 256, 256, 256],
@@ -139,15 +189,36 @@ SIZES = {
         "next_hop": 1024,
         "ecmp_group": 128,
         "ecmp_member": 2048,
+        "host_buckets": 64,
+        "long_prefix": 16,
+        "acl_nodes": 256,
+        "acl_rows": 128,
+        "rule_counters": 256,
+        "nh_counters": 1024,
     },
 }
 
 
-def mem_depth(size, mem):
-    """Words of memory id mem in the given build ("full" or "small"), 0 if not built."""
+def mem_depth(size, mem, units=LEGACY_UNITS):
+    """Words of memory id mem in the given build ("full" or "small"), 0 if not built.
+    Memories of a unit outside units count as not built."""
     table = SIZES[size]
     if 0 <= mem <= 10:
         return table["trie"][mem]
+    if MEM_HOST_SLOT0 <= mem < MEM_HOST_SLOT0 + HOST_WAYS * HOST_SLOTS:
+        return table["host_buckets"] if UNIT_HOST in units else 0
+    if mem in (MEM_LP_GOLDEN, MEM_LP_ARRAY):
+        return table["long_prefix"] if UNIT_LONG_PREFIX in units else 0
+    if mem == MEM_ACL_ROOT:
+        return 2 * ACL_TABLES if UNIT_ACL in units else 0
+    if MEM_ACL_L2 <= mem < MEM_ACL_L2 + ACL_CUT_LEVELS:
+        return table["acl_nodes"] if UNIT_ACL in units else 0
+    if MEM_ACL_LANE0 <= mem < MEM_ACL_LANE0 + ACL_LANES:
+        return table["acl_rows"] if UNIT_ACL in units else 0
+    if mem == MEM_RULE_COUNTER:
+        return table["rule_counters"] if UNIT_COUNTERS in units else 0
+    if mem == MEM_NH_COUNTER:
+        return table["nh_counters"] if UNIT_COUNTERS in units else 0
     return {
         MEM_ROUTE_RESULT: table["result"],
         MEM_NEXT_HOP: table["next_hop"],
@@ -157,11 +228,23 @@ def mem_depth(size, mem):
 
 
 def mem_data_bits(mem):
-    """Data bits of a word of memory id mem (0 if not built)."""
+    """Data bits of a word of memory id mem (0 if no memory has that id)."""
     if mem == MEM_TRIE_ROOT:
         return TRIE_ROOT_BITS
     if 1 <= mem <= 10:
         return TRIE_NODE_BITS
+    if MEM_HOST_SLOT0 <= mem < MEM_HOST_SLOT0 + HOST_WAYS * HOST_SLOTS:
+        return HOST_SLOT_BITS
+    if mem in (MEM_LP_GOLDEN, MEM_LP_ARRAY):
+        return LONG_PREFIX_BITS
+    if mem == MEM_ACL_ROOT:
+        return ACL_ROOT_BITS
+    if MEM_ACL_L2 <= mem < MEM_ACL_L2 + ACL_CUT_LEVELS:
+        return ACL_NODE_BITS
+    if MEM_ACL_LANE0 <= mem < MEM_ACL_LANE0 + ACL_LANES:
+        return ACL_LANE_BITS
+    if mem in (MEM_RULE_COUNTER, MEM_NH_COUNTER):
+        return COUNTER_BITS
     return {
         MEM_ROUTE_RESULT: RESULT_WORD_BITS,
         MEM_NEXT_HOP: NEXT_HOP_BITS,
@@ -193,6 +276,9 @@ CSR_ERRLOG_ENTRY0 = 0x064
 CSR_ERRLOG_ENTRY1 = 0x068
 CSR_ERRLOG_POP = 0x06C
 CSR_ALLOC_FREE_BASE = 0x080
+CSR_HOST_ROUTES = 0x0B0
+CSR_LONG_PREFIX_ROUTES = 0x0B4
+CSR_CUCKOO_MOVES = 0x0C4
 CSR_PROFILE_BASE = 0x100
 
 ID_VALUE = 0x55415255

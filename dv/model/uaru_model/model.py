@@ -11,23 +11,38 @@ forward in two ways:
   point is at most n.
 """
 
+from collections import deque
 from dataclasses import dataclass, field
 
 from . import secded
+from .acl import AclAction, AclRoot, acl_search
 from .codec import Result, bits, flow_hash
 from .consts import (
     ADDR_BITS,
+    ALL_UNITS,
     FAMILY_IPV4,
     FAMILY_IPV6,
+    HOST_SLOTS,
+    HOST_WAYS,
     KIND_ECMP,
     KIND_NEXT_HOP,
+    LEGACY_UNITS,
     MAX_SLOT_COUNT,
+    MEM_ACL_ROOT,
     MEM_ECMP_GROUP,
     MEM_ECMP_MEMBER,
     MEM_NEXT_HOP,
-    NUM_BUILT_MEMS,
+    MEM_NH_COUNTER,
+    MEM_RULE_COUNTER,
+    NUM_MEMS,
+    OP_ACL_NODE,
+    OP_ACL_ROOT,
+    OP_ACL_RULE,
+    OP_ACL_SWITCH,
+    OP_COUNTER_READ,
     OP_ECMP_GROUP,
     OP_ECMP_MEMBER,
+    OP_MEM_INJECT,
     OP_MEM_READ,
     OP_MEM_WRITE,
     OP_NH_WRITE,
@@ -38,11 +53,15 @@ from .consts import (
     OPCODE_BEATS,
     PROFILE_RESET,
     RES_BYPASS,
+    RES_DENY,
     RES_FORWARD,
     RES_LOOKUP_ERROR,
     RES_NO_ROUTE,
     SIZES,
     SRC_DEFAULT,
+    SRC_HOST,
+    SRC_LONG_PREFIX,
+    SRC_REDIRECT,
     SRC_TRIE,
     ST_BAD_COMMAND,
     ST_ECC_ERROR,
@@ -50,15 +69,50 @@ from .consts import (
     ST_NOT_FOUND,
     ST_OK,
     ST_OUT_OF_MEMORY,
+    ST_TABLE_FULL,
     ST_UNSUPPORTED,
     STATUS_NAMES,
-    UNBUILT_OPCODES,
+    UNIT_ACL,
+    UNIT_COUNTERS,
+    UNIT_HOST,
+    UNIT_INJECT,
+    UNIT_LONG_PREFIX,
+    UNIT_OPCODES,
     mem_data_bits,
     mem_depth,
 )
 
-WRITING_OPCODES = (OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD, OP_NH_WRITE, OP_ECMP_GROUP, OP_ECMP_MEMBER, OP_MEM_WRITE)
-WORD_MEMS = (MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER)
+WRITING_OPCODES = (
+    OP_ROUTE_ADD,
+    OP_ROUTE_DEL,
+    OP_ROUTE_MOD,
+    OP_NH_WRITE,
+    OP_ECMP_GROUP,
+    OP_ECMP_MEMBER,
+    OP_MEM_WRITE,
+    OP_ACL_NODE,
+    OP_ACL_RULE,
+    OP_ACL_ROOT,
+    OP_ACL_SWITCH,
+    OP_MEM_INJECT,
+)
+WORD_MEMS = (MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER, MEM_ACL_ROOT)
+COUNTER_MEMS = (MEM_RULE_COUNTER, MEM_NH_COUNTER)
+COUNTER_MASK = (1 << 64) - 1
+
+
+def route_kind_of_length(family, length):
+    """Which table holds a route of this length: "default", "trie", "long_prefix" or "host"."""
+    if length == 0:
+        return "default"
+    if length == ADDR_BITS[family]:
+        return "host"
+    if family == FAMILY_IPV6 and length > 64:
+        return "long_prefix"
+    return "trie"
+
+
+ROUTE_SOURCE = {"default": SRC_DEFAULT, "trie": SRC_TRIE, "long_prefix": SRC_LONG_PREFIX, "host": SRC_HOST}
 
 
 class ModelError(Exception):
@@ -85,6 +139,9 @@ class TableState:
         self.routes = {}
         self.lengths = {}
         self.words = {}
+        self.acl_rules = {}  # (table, version): rule list of the tree below that root
+        self.acl_active = {}  # table: active version
+        self.route_counts = {}  # "host" and "long_prefix": routes held
 
     def route_get(self, vrf, family, length, prefix):
         return self.routes.get((vrf, family), {}).get((length, prefix_top(family, length, prefix)))
@@ -94,10 +151,14 @@ class TableState:
         table[(length, top)] = result
         counts = self.lengths.setdefault((vrf, family), {})
         counts[length] = counts.get(length, 0) + 1
+        kind = route_kind_of_length(family, length)
+        self.route_counts[kind] = self.route_counts.get(kind, 0) + 1
 
     def route_remove(self, vrf, family, length, top):
         table = self.routes.get((vrf, family), {})
         if table.pop((length, top), None) is not None:
+            kind = route_kind_of_length(family, length)
+            self.route_counts[kind] -= 1
             counts = self.lengths[(vrf, family)]
             counts[length] -= 1
             if not counts[length]:
@@ -134,6 +195,17 @@ class TableState:
         elif kind == "word":
             _, mem, addr, data, check = operation
             self.words[(mem, addr)] = (data, check)
+        elif kind == "flip":
+            _, mem, addr, data_flips, check_flips = operation
+            data, check = self.word(mem, addr)
+            self.words[(mem, addr)] = (data ^ data_flips, check ^ check_flips)
+        elif kind == "acl_root":
+            _, table, version, root, check, rules = operation
+            self.words[(MEM_ACL_ROOT, 2 * table + version)] = (root, check)
+            self.acl_rules[(table, version)] = rules
+        elif kind == "acl_switch":
+            table = operation[1]
+            self.acl_active[table] = self.acl_active.get(table, 0) ^ 1
 
 
 @dataclass
@@ -174,19 +246,42 @@ class CompletionCheck:
     writes: bool = False
 
 
+@dataclass
+class CounterEvent:
+    """A counter read, inject or write, settled in key order at its commit point."""
+
+    commit_point: int
+    kind: str  # "read", "poison" or "write"
+    mem: int
+    index: int
+    clear: bool = False
+    status: int = ST_OK
+    packets: int = 0
+    bytes: int = 0
+    description: str = ""
+
+
 class UaruModel:
     """Reference model.
 
-    size is "full" or "small". allow_out_of_memory lets a ROUTE_ADD that the model
-    expects to succeed complete with OUT_OF_MEMORY and leave the table unchanged, because
-    the model does not track trie memory. allow_ecc_error does the same for ECC_ERROR on
-    route commands, for tests that plant uncorrectable words.
+    size is "full" or "small". units is the set of units the block is expected to have
+    (consts.ALL_UNITS for the full specification; the default is the block whose host
+    table, long-prefix table, ACL, counters and MEM_INJECT are not built yet).
+    allow_out_of_memory lets a ROUTE_ADD that the model expects to succeed complete with
+    OUT_OF_MEMORY and leave the table unchanged, because the model does not track trie
+    memory. allow_table_full does the same for TABLE_FULL on a host route, because the
+    model does not track where the cuckoo search places routes. allow_ecc_error does the
+    same for ECC_ERROR on route commands, for tests that plant uncorrectable words.
     """
 
-    def __init__(self, size="full", allow_out_of_memory=False, allow_ecc_error=False):
+    def __init__(
+        self, size="full", allow_out_of_memory=False, allow_ecc_error=False, allow_table_full=False, units=None
+    ):
         self.size = size
+        self.units = LEGACY_UNITS if units is None else frozenset(units)
         self.allow_out_of_memory = allow_out_of_memory
         self.allow_ecc_error = allow_ecc_error
+        self.allow_table_full = allow_table_full
         self.head = TableState()
         self.view = TableState()
         self.view_key_num = -1
@@ -197,6 +292,21 @@ class UaruModel:
         self.last_commit_point = 0
         self.opaque_writes = 0
 
+        # Counters, in key order
+        self.counters = {}  # (mem, index): [packets, bytes]
+        self.poisoned = set()  # (mem, index) in key order
+        self.head_poisoned = set()  # (mem, index) in command order
+        self.counter_events = deque()
+        self.counter_errors = []
+        self.counter_reads_checked = 0
+        self.keys_accounted = 0
+
+    def built(self, unit):
+        return unit in self.units
+
+    def depth(self, mem):
+        return mem_depth(self.size, mem, self.units)
+
     # COMMAND CHECKS
     def decide(self, cmd):
         """Expected status and table operation of cmd against the command-order state.
@@ -206,7 +316,8 @@ class UaruModel:
         fixed = OPCODE_BEATS.get(cmd.opcode)
         if fixed is None or cmd.beats != fixed or cmd.frame_beats != fixed:
             return ST_BAD_COMMAND, None, False
-        if cmd.opcode in UNBUILT_OPCODES:
+        unit = UNIT_OPCODES.get(cmd.opcode)
+        if unit is not None and not self.built(unit):
             return ST_UNSUPPORTED, None, False
         payload = cmd.payload
         sizes = SIZES[self.size]
@@ -222,13 +333,21 @@ class UaruModel:
                 return ST_BAD_COMMAND, None, False
             if cmd.opcode != OP_ROUTE_DEL and (result >> 16) >= 2:
                 return ST_BAD_COMMAND, None, False
-            if (family == FAMILY_IPV4 and length == 32) or (family == FAMILY_IPV6 and length > 64):
+            kind = route_kind_of_length(family, length)
+            if kind == "host" and not self.built(UNIT_HOST):
+                return ST_UNSUPPORTED, None, False
+            if kind == "long_prefix" and not self.built(UNIT_LONG_PREFIX):
                 return ST_UNSUPPORTED, None, False
             top = prefix_top(family, length, prefix)
             present = self.head.route_get(vrf, family, length, prefix) is not None
             if cmd.opcode == OP_ROUTE_ADD:
                 if present:
                     return ST_EXISTS, None, False
+                held = self.head.route_counts.get(kind, 0)
+                if kind == "long_prefix" and held >= sizes["long_prefix"]:
+                    return ST_TABLE_FULL, None, False
+                if kind == "host" and held >= HOST_WAYS * HOST_SLOTS * sizes["host_buckets"]:
+                    return ST_TABLE_FULL, None, False
                 return ST_OK, ("add", vrf, family, length, top, result), True
             if not present:
                 return ST_NOT_FOUND, None, False
@@ -256,20 +375,69 @@ class UaruModel:
             member = bits(payload, 31, 16)
             return ST_OK, ("word", MEM_ECMP_MEMBER, slot, member, secded.encode(member, 16)), True
 
+        # ACL words
+        if cmd.opcode == OP_ACL_NODE:
+            level = bits(payload, 3, 0)
+            addr = bits(payload, 19, 8)
+            if not 2 <= level <= 9 or addr >= sizes["acl_nodes"]:
+                return ST_BAD_COMMAND, None, False
+            return ST_OK, ("acl_word", "node", level, addr), True
+        if cmd.opcode == OP_ACL_RULE:
+            row = bits(payload, 18, 8)
+            if row >= sizes["acl_rows"]:
+                return ST_BAD_COMMAND, None, False
+            return ST_OK, ("acl_word", "rule", bits(payload, 2, 0), row), True
+        if cmd.opcode == OP_ACL_ROOT:
+            table = bits(payload, 5, 0)
+            version = bits(payload, 8, 8)
+            root = bits(payload, 186, 96)
+            rules = tuple(getattr(cmd, "rules", ()) or ())
+            return ST_OK, ("acl_root", table, version, root, secded.encode(root, 91), rules), True
+        if cmd.opcode == OP_ACL_SWITCH:
+            return ST_OK, ("acl_switch", bits(payload, 5, 0)), True
+
+        # Counters
+        if cmd.opcode == OP_COUNTER_READ:
+            mem = bits(payload, 5, 0)
+            index = bits(payload, 31, 8)
+            if mem not in COUNTER_MEMS or index >= self.depth(mem):
+                return ST_BAD_COMMAND, None, False
+            status = ST_ECC_ERROR if (mem, index) in self.head_poisoned else ST_OK
+            return status, ("counter", "read", mem, index, bool(bits(payload, 32, 32))), False
+
         # Raw memory access
-        if cmd.opcode in (OP_MEM_READ, OP_MEM_WRITE):
+        if cmd.opcode in (OP_MEM_READ, OP_MEM_WRITE, OP_MEM_INJECT):
             mem = bits(payload, 5, 0)
             addr = bits(payload, 31, 8)
-            if mem >= NUM_BUILT_MEMS or addr >= mem_depth(self.size, mem):
+            if mem >= NUM_MEMS or addr >= self.depth(mem):
                 return ST_BAD_COMMAND, None, False
             if cmd.opcode == OP_MEM_READ:
                 return ST_OK, None, False
             width = mem_data_bits(mem)
+            code_bits = secded.check_bits(width)
+            if cmd.opcode == OP_MEM_INJECT:
+                flips = [bits(payload, 41, 32)]
+                if bits(payload, 47, 47):
+                    flips.append(bits(payload, 57, 48))
+                if any(position >= width + code_bits for position in flips):
+                    return ST_BAD_COMMAND, None, False
+                data_flips = check_flips = 0
+                for position in flips:
+                    if position < width:
+                        data_flips ^= 1 << position
+                    else:
+                        check_flips ^= 1 << (position - width)
+                if mem in COUNTER_MEMS:
+                    two = bin(data_flips).count("1") + bin(check_flips).count("1") == 2
+                    return ST_OK, ("counter", "poison" if two else "none", mem, addr, False), True
+                return ST_OK, ("flip", mem, addr, data_flips, check_flips), True
             data = bits(payload, 96 + width - 1, 96)
             if bits(payload, 48, 48):
                 check = secded.encode(data, width)
             else:
-                check = bits(payload, 47, 32) & ((1 << secded.check_bits(width)) - 1)
+                check = bits(payload, 47, 32) & ((1 << code_bits) - 1)
+            if mem in COUNTER_MEMS:
+                return ST_OK, ("counter", "write", mem, addr, (data, check)), True
             return ST_OK, ("word", mem, addr, data, check), True
 
         if cmd.opcode == OP_SYNC:
@@ -282,7 +450,8 @@ class UaruModel:
         cmd is the Command sent, cpl the decoded Completion. Commands must be completed in
         arrival order. A command that changed a table enters the commit log at the
         completion's commit point. Cycle-level bounds on the commit point are the
-        scoreboard's job.
+        scoreboard's job. A counter read is checked later, once every key below its
+        commit point is accounted (see account()).
         """
         status, operation, writes = self.decide(cmd)
         check = CompletionCheck(expected_status=status)
@@ -300,10 +469,14 @@ class UaruModel:
 
         # Status
         accepted = cpl.status == status
+        is_route = cmd.opcode in (OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD)
         if not accepted and status == ST_OK and cmd.opcode == OP_ROUTE_ADD:
             if cpl.status == ST_OUT_OF_MEMORY and self.allow_out_of_memory:
                 accepted, operation, writes = True, None, False
-        if not accepted and status == ST_OK and cmd.opcode in (OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD):
+            elif cpl.status == ST_TABLE_FULL and self.allow_table_full and operation is not None:
+                if route_kind_of_length(operation[2], operation[3]) == "host":
+                    accepted, operation, writes = True, None, False
+        if not accepted and status == ST_OK and is_route:
             if cpl.status == ST_ECC_ERROR and self.allow_ecc_error:
                 accepted, operation, writes = True, None, False
         if not accepted:
@@ -312,9 +485,15 @@ class UaruModel:
             )
             operation, writes = None, False
         check.writes = writes
+        counter = operation is not None and operation[0] == "counter"
 
         # Beats and data
-        expected_beats = 5 if (cmd.opcode == OP_MEM_READ and status == ST_OK) else 1
+        if cmd.opcode == OP_MEM_READ and status == ST_OK:
+            expected_beats = 5
+        elif cmd.opcode == OP_COUNTER_READ and status == ST_OK:
+            expected_beats = 2
+        else:
+            expected_beats = 1
         if cpl.beats != expected_beats or cpl.frame_beats != expected_beats:
             errors.append(f"completion beats field {cpl.beats}, frame {cpl.frame_beats}, expected {expected_beats}")
         if cmd.opcode == OP_MEM_READ and status == ST_OK and accepted:
@@ -325,10 +504,35 @@ class UaruModel:
         # Commit point rules that need no cycle count
         if status in (ST_BAD_COMMAND, ST_UNSUPPORTED) and cpl.commit_point != 0:
             errors.append(f"commit point {cpl.commit_point} of a command with no table access, expected 0")
-        if writes or (cmd.opcode == OP_SYNC and status == ST_OK and accepted):
+        ordered = writes or (cmd.opcode == OP_SYNC and status == ST_OK and accepted) or counter
+        if ordered:
             if cpl.commit_point < self.last_commit_point:
                 errors.append(f"commit point {cpl.commit_point} below an earlier one ({self.last_commit_point})")
             self.last_commit_point = max(self.last_commit_point, cpl.commit_point)
+
+        # Counter operations wait for the keys below their commit point
+        if counter:
+            _, what, mem, index, extra = operation
+            if what == "read":
+                packets, byte_count = cpl.counter_value() if cpl.status == ST_OK else (0, 0)
+                self._counter_event(CounterEvent(cpl.commit_point, "read", mem, index, extra, cpl.status, packets, byte_count, f"command {number} ({cmd})"))
+                if extra:
+                    self.head_poisoned.discard((mem, index))
+            elif what == "poison":
+                self.head_poisoned.add((mem, index))
+                self._counter_event(CounterEvent(cpl.commit_point, "poison", mem, index, description=str(cmd)))
+            elif what == "write":
+                data, code = extra
+                value, _, _, uncorrectable = secded.decode(data, code, 128)
+                if uncorrectable:
+                    self.head_poisoned.add((mem, index))
+                else:
+                    self.head_poisoned.discard((mem, index))
+                event = CounterEvent(cpl.commit_point, "write", mem, index, description=str(cmd))
+                event.status = ST_ECC_ERROR if uncorrectable else ST_OK
+                event.packets, event.bytes = value & COUNTER_MASK, value >> 64
+                self._counter_event(event)
+            operation, writes = None, False
 
         # Table change
         if writes and operation is not None:
@@ -336,6 +540,9 @@ class UaruModel:
             self.commit_log.append(CommitEntry(number, cpl.commit_point, operation, str(cmd)))
             if operation[0] == "word" and operation[1] not in WORD_MEMS:
                 self.opaque_writes += 1
+            if operation[0] == "flip" and operation[1] not in WORD_MEMS:
+                if bin(operation[3]).count("1") + bin(operation[4]).count("1") > 1:
+                    self.opaque_writes += 1
         return check
 
     def _check_mem_read(self, cmd, cpl):
@@ -356,12 +563,84 @@ class UaruModel:
             errors.append("MEM_READ check bits above the code width are not zero")
         if mem in WORD_MEMS:
             data, check = self.head.word(mem, addr)
-            if (cpl.extra, stored_check) != (data, check):
+            allowed = [(data, check)]
+            # The scrubber may already have written a corrected word back.
+            fixed, _, fixable, _ = secded.decode(data, check, width)
+            if fixable:
+                allowed.append((fixed, secded.encode(fixed, width)))
+            if (cpl.extra, stored_check) not in allowed:
                 errors.append(
                     f"MEM_READ of memory {mem} word {addr} returned data {cpl.extra:#x} check {stored_check:#x}, "
                     f"expected {data:#x} {check:#x}"
                 )
         return errors
+
+    # COUNTERS
+    def _counter_event(self, event):
+        if event.commit_point < self.keys_accounted:
+            self.counter_errors.append(
+                f"{event.description}: commit point {event.commit_point} is below key {self.keys_accounted}, "
+                "which was already accounted"
+            )
+            return
+        self.counter_events.append(event)
+
+    def settle_counters(self, key_num):
+        """Settle the counter events whose commit point is at most key_num. Every key below
+        key_num must have been accounted."""
+        while self.counter_events and self.counter_events[0].commit_point <= key_num:
+            event = self.counter_events.popleft()
+            where = (event.mem, event.index)
+            if event.kind == "poison":
+                self.poisoned.add(where)
+                continue
+            if event.kind == "write":
+                if event.status == ST_ECC_ERROR:
+                    self.poisoned.add(where)
+                else:
+                    self.poisoned.discard(where)
+                    self.counters[where] = [event.packets, event.bytes]
+                continue
+            self.counter_reads_checked += 1
+            want_status = ST_ECC_ERROR if where in self.poisoned else ST_OK
+            packets, byte_count = self.counters.get(where, [0, 0])
+            if event.status != want_status:
+                self.counter_errors.append(
+                    f"{event.description}: status {STATUS_NAMES.get(event.status)} at commit point "
+                    f"{event.commit_point}, expected {STATUS_NAMES.get(want_status)}"
+                )
+            elif event.status == ST_OK and (event.packets, event.bytes) != (packets, byte_count):
+                self.counter_errors.append(
+                    f"{event.description}: read {event.packets} packets {event.bytes} bytes at commit point "
+                    f"{event.commit_point}, expected {packets} packets {byte_count} bytes"
+                )
+            if event.clear:
+                self.counters.pop(where, None)
+                self.poisoned.discard(where)
+
+    def account(self, key_num, result, pkt_len):
+        """Add the counts of key number key_num, whose expected result is result."""
+        if key_num < self.keys_accounted:
+            raise ModelError(f"key {key_num} accounted twice or out of order, next is key {self.keys_accounted}")
+        self.settle_counters(key_num)
+        self.keys_accounted = key_num + 1
+        if not self.built(UNIT_COUNTERS):
+            return
+        hits = []
+        if result.status == RES_FORWARD:
+            hits.append((MEM_NH_COUNTER, result.next_hop))
+        if result.acl_hit and result.acl_count:
+            hits.append((MEM_RULE_COUNTER, result.rule_id))
+        for where in hits:
+            if where in self.poisoned:
+                continue
+            total = self.counters.setdefault(where, [0, 0])
+            total[0] = (total[0] + 1) & COUNTER_MASK
+            total[1] = (total[1] + pkt_len) & COUNTER_MASK
+
+    def counter_total(self, mem, index):
+        """(packets, bytes) of a counter over the keys accounted so far."""
+        return tuple(self.counters.get((mem, index), [0, 0]))
 
     # PROFILES
     def set_profile(self, ingress_class, value, key_lo, key_hi=None):
@@ -406,53 +685,103 @@ class UaruModel:
         return self.candidates(key, key_num)[0].result
 
     def _read_word(self, state, mem, addr):
-        if addr >= mem_depth(self.size, mem):
+        if addr >= mem_depth(self.size, mem, ALL_UNITS):
             raise ModelError(f"memory {mem} address {addr} is beyond its depth, which the specification leaves open")
         data, check = state.word(mem, addr)
         value, _, _, uncorrectable = secded.decode(data, check, mem_data_bits(mem))
         return value, uncorrectable
 
+    def acl_outcome(self, state, key, profile):
+        """The ACL's part of a key: None when no ACL applies, "error" for a lookup error,
+        else (action, matching rule or None)."""
+        if not self.built(UNIT_ACL):
+            return None
+        family = key.family & 1
+        if family == FAMILY_IPV4:
+            enable, table = bits(profile, 10, 10), bits(profile, 16, 11)
+        else:
+            enable, table = bits(profile, 17, 17), bits(profile, 23, 18)
+        if not enable:
+            return None
+        version = state.acl_active.get(table, 0)
+        value, uncorrectable = self._read_word(state, MEM_ACL_ROOT, 2 * table + version)
+        if uncorrectable:
+            return "error"
+        root = AclRoot.decode(value)
+        if not root.valid:
+            return None
+        if root.family != family:
+            return "error"
+        rule = acl_search(state.acl_rules.get((table, version), ()), key, bits(profile, 31, 24))
+        if rule is None:
+            return root.default_action, None
+        return rule.action, rule
+
     def _lookup(self, key, profile):
         state = self.view
         result = Result(tag=key.tag & 0xFFFF, flow_hash=flow_hash(key))
-        if not bits(profile, 9, 9):
+        acl = self.acl_outcome(state, key, profile)
+        if acl == "error":
+            return self._lookup_error(result, "ACL root")
+        action = None
+        if acl is not None:
+            action, rule = acl
+            result.qos = action.qos
+            if rule is not None:
+                result.acl_hit = 1
+                result.acl_count = rule.action.count
+                result.rule_id = rule.rule_id
+        acl_note = "" if acl is None else (f", rule {acl[1].rule_id}" if acl[1] is not None else ", ACL default")
+
+        # Deny, redirect or the route
+        if action is not None and action.deny:
+            result.status = RES_DENY
+            return Expectation(result, note="deny" + acl_note)
+        if action is not None and action.redirect:
+            route, source, length = action.target, SRC_REDIRECT, 0
+            note = "redirect"
+        elif not bits(profile, 9, 9):
             result.status = RES_BYPASS
-            return Expectation(result, note="bypass")
-        vrf = bits(profile, 7, 0) if bits(profile, 8, 8) else key.vrf & 0xFF
-        family = key.family & 1
-        match = state.longest_match(vrf, family, key.lookup_addr())
-        if match is None:
-            result.status = RES_NO_ROUTE
-            return Expectation(result, note="no route")
-        length, route = match
-        source = SRC_DEFAULT if length == 0 else SRC_TRIE
+            return Expectation(result, note="bypass" + acl_note)
+        else:
+            vrf = bits(profile, 7, 0) if bits(profile, 8, 8) else key.vrf & 0xFF
+            family = key.family & 1
+            match = state.longest_match(vrf, family, key.lookup_addr())
+            if match is None:
+                result.status = RES_NO_ROUTE
+                return Expectation(result, note="no route" + acl_note)
+            length, route = match
+            source = ROUTE_SOURCE[route_kind_of_length(family, length)]
+            note = f"/{length}"
+
+        # Group, member and next hop
         kind = route >> 16
         index = route & 0xFFFF
         if kind == KIND_ECMP:
             group, bad = self._read_word(state, MEM_ECMP_GROUP, index)
             if bad:
-                return self._lookup_error(result)
+                return self._lookup_error(result, "group word")
             slot_base = bits(group, 15, 0)
             slot_count = bits(group, 28, 16)
             if slot_count == 0:
                 result.status = RES_NO_ROUTE
                 result.source = source
                 result.match_len = length
-                return Expectation(result, note=f"empty group {index} via /{length}")
+                return Expectation(result, note=f"empty group {index} via {note}" + acl_note)
             slot = slot_base + (((result.flow_hash & 0xFFFF) * slot_count) >> 16)
             member, bad = self._read_word(state, MEM_ECMP_MEMBER, slot)
             if bad:
-                return self._lookup_error(result)
+                return self._lookup_error(result, "member word")
             next_hop = member & 0xFFFF
-            note = f"group {index} slot {slot} via /{length}"
+            note = f"group {index} slot {slot} via {note}"
         elif kind == KIND_NEXT_HOP:
             next_hop = index
-            note = f"next hop via /{length}"
+            note = f"next hop via {note}"
         else:
             raise ModelError(f"route result kind {kind} in the table")
         entry, bad = self._read_word(state, MEM_NEXT_HOP, next_hop)
         if bad:
-            return self._lookup_error(result)
+            return self._lookup_error(result, "next-hop word")
         result.status = RES_FORWARD
         result.source = source
         result.match_len = length
@@ -461,12 +790,12 @@ class UaruModel:
         result.rewrite_idx = bits(entry, 23, 8)
         result.drop = bits(entry, 24, 24)
         result.punt = bits(entry, 25, 25)
-        return Expectation(result, note=note)
+        return Expectation(result, note=note + acl_note)
 
     @staticmethod
-    def _lookup_error(result):
-        result.status = RES_LOOKUP_ERROR
-        return Expectation(result, note="lookup error")
+    def _lookup_error(result, where=""):
+        clean = Result(tag=result.tag, flow_hash=result.flow_hash, status=RES_LOOKUP_ERROR)
+        return Expectation(clean, note=f"lookup error ({where})" if where else "lookup error")
 
     # COMMAND-ORDER QUERIES
     def route_present(self, vrf, family, length, prefix):
@@ -484,6 +813,10 @@ class UaruModel:
             for (length, top), result in table.items():
                 out.append((table_vrf, table_family, length, top, result))
         return out
+
+    def acl_active_version(self, table):
+        """Active version of an ACL table in the command-order state."""
+        return self.head.acl_active.get(table, 0)
 
 
 def prefix_from_top(family, length, top):
