@@ -3,6 +3,14 @@
 from . import consts, secded
 from .codec import (
     Command,
+    acl_node,
+    acl_root,
+    acl_rule,
+    acl_switch,
+    counter_read,
+    crc32c,
+    host_buckets,
+    mem_inject,
     Completion,
     Key,
     Result,
