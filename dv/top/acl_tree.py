@@ -14,7 +14,6 @@ from uaru_model import Key, acl_node, acl_root, acl_rule
 from uaru_model.acl import (
     F_DST_ADDR,
     F_DST_PORT,
-    F_PORT_CLASS,
     F_SRC_ADDR,
     F_SRC_PORT,
     MASKED_FIELD_BITS,
@@ -34,7 +33,6 @@ from uaru_model.consts import (
     ACL_SLOTS_PER_ROW,
     ADDR_BITS,
     FAMILY_IPV4,
-    FAMILY_IPV6,
     KIND_ECMP,
     KIND_NEXT_HOP,
     SIZES,

@@ -272,3 +272,110 @@ class TableLoader:
 
 def route_from_top(vrf, family, length, top, kind=KIND_NEXT_HOP, index=0):
     return Route(vrf, family, length, prefix_from_top(family, length, top), kind, index)
+
+
+# HOST AND LONG-PREFIX ROUTES
+def host_route(rng, vrf, family, next_hops, groups=0):
+    """A /32 or /128 route under one of the aggregates."""
+    length = ADDR_BITS[family]
+    return _route(rng, vrf, family, length, random_prefix(rng, family, length), next_hops, groups)
+
+
+def long_prefix_route(rng, vrf, next_hops, groups=0):
+    """An IPv6 route of length 65 to 127."""
+    length = rng.randint(65, 127)
+    return _route(rng, vrf, FAMILY_IPV6, length, random_prefix(rng, FAMILY_IPV6, length), next_hops, groups)
+
+
+def add_exact_routes(rng, plan, vrfs, hosts4, hosts6, long_prefixes, next_hops, groups):
+    """Add host and long-prefix routes to a plan, some nested under its trie routes."""
+    seen = {route.ident() for route in plan.routes}
+    trie = [route for route in plan.routes if 0 < route.length]
+
+    def unique(make):
+        while True:
+            route = make()
+            if route.ident() not in seen:
+                seen.add(route.ident())
+                return route
+
+    def under(route, length):
+        # A longer prefix inside an existing route, so the longer route must win.
+        width = ADDR_BITS[route.family]
+        low = width - route.length
+        prefix = route.prefix | (rng.getrandbits(low) if low else 0)
+        prefix = (prefix >> (width - length)) << (width - length)
+        return _route(rng, route.vrf, route.family, length, prefix, next_hops, groups)
+
+    for family, count in ((FAMILY_IPV4, hosts4), (FAMILY_IPV6, hosts6)):
+        nested = [route for route in trie if route.family == family]
+        for _ in range(count):
+            if nested and rng.random() < 0.5:
+                plan.routes.append(unique(lambda: under(rng.choice(nested), ADDR_BITS[family])))
+            else:
+                plan.routes.append(unique(lambda: host_route(rng, rng.choice(vrfs), family, next_hops, groups)))
+    nested6 = [route for route in trie if route.family == FAMILY_IPV6]
+    for _ in range(long_prefixes):
+        if nested6 and rng.random() < 0.5:
+            plan.routes.append(unique(lambda: under(rng.choice(nested6), rng.randint(65, 127))))
+        else:
+            plan.routes.append(unique(lambda: long_prefix_route(rng, rng.choice(vrfs), next_hops, groups)))
+    return plan
+
+
+def colliding_host_addresses(rng, vrf, buckets, ways0, ways1, count, limit=2_000_000):
+    """IPv4 /32 addresses of vrf whose way-0 bucket is in ways0 and way-1 bucket in ways1,
+    so that they compete for the 4 * (len(ways0) + len(ways1)) slots of those buckets."""
+    from uaru_model import host_buckets
+
+    found = []
+    for _ in range(limit):
+        address = (10 << 24) | rng.getrandbits(24)
+        way0, way1 = host_buckets(vrf, FAMILY_IPV4, address, buckets)
+        if way0 in ways0 and way1 in ways1 and address not in found:
+            found.append(address)
+            if len(found) == count:
+                return found
+    raise AssertionError(f"only {len(found)} colliding host addresses found")
+
+
+# KEYS FOR ROUTES AND ACL RULES
+class MixedKeyMaker:
+    """Keys from a route KeyMaker and keys inside ACL rules, in the given share.
+
+    acl_sets maps a family to (rules, classes): keys aimed at a rule take one of the classes.
+    """
+
+    def __init__(self, rng, route_maker, acl_sets, acl_share, vrfs):
+        self.rng = rng
+        self.route_maker = route_maker
+        self.acl_sets = acl_sets
+        self.acl_share = acl_share
+        self.vrfs = list(vrfs)
+        self.hot_rules = []
+        self.hot_share = 0.0
+
+    def aim_at_rules(self, rules, share, classes):
+        self.hot_rules = [(rule, classes) for rule in rules]
+        self.hot_share = share
+
+    def __call__(self):
+        from acl_tree import key_for_rule
+
+        rng = self.rng
+        key = self.route_maker()
+        if self.hot_rules and rng.random() < self.hot_share:
+            rule, classes = rng.choice(self.hot_rules)
+        elif self.acl_sets and rng.random() < self.acl_share:
+            rules, classes = self.acl_sets[rng.choice(sorted(self.acl_sets))]
+            rule = rng.choice(rules)
+        else:
+            return key
+        aimed = key_for_rule(rng, rule, tag=key.tag, vrf=rng.choice(self.vrfs), ingress_class=rng.choice(classes))
+        return aimed
+
+
+# ACL TABLES
+async def load_acl(loader, tree):
+    """Write a tree's rule lanes and nodes, then its root."""
+    return await loader.run(tree.commands())
