@@ -412,7 +412,7 @@ def _prefix(rng, family, shortest, longest):
     return (value >> (width - length)) << (width - length), length
 
 
-def random_action(rng, next_hops=(), groups=()):
+def random_action(rng, next_hops=(), groups=(), count=True):
     draw = rng.random()
     deny = int(draw < 0.3)
     redirect = int(0.3 <= draw < 0.4 and bool(next_hops or groups))
@@ -422,11 +422,12 @@ def random_action(rng, next_hops=(), groups=()):
             target = route_result(KIND_ECMP, rng.choice(list(groups)))
         else:
             target = route_result(KIND_NEXT_HOP, rng.choice(list(next_hops)))
-    return AclAction(deny=deny, redirect=redirect, count=int(rng.random() < 0.6), qos=rng.getrandbits(4), target=target)
+    return AclAction(deny=deny, redirect=redirect, count=int(count and rng.random() < 0.6), qos=rng.getrandbits(4), target=target)
 
 
-def random_rule(rng, family, rule_id, next_hops=(), groups=()):
-    """A rule with a specific destination, as an enterprise ACL holds them."""
+def random_rule(rng, family, rule_id, next_hops=(), groups=(), counters=None):
+    """A rule with a specific destination, as an enterprise ACL holds them. A rule whose id
+    is at or above counters never counts, because it has no counter."""
     width = ADDR_BITS[family]
     dst, dst_len = _prefix(rng, family, 20 if family == FAMILY_IPV4 else 40, width)
     src, src_len = (0, 0)
@@ -455,16 +456,18 @@ def random_rule(rng, family, rule_id, next_hops=(), groups=()):
         family=family,
         rule_id=rule_id,
         rank=rng.randint(0, 500),
-        action=random_action(rng, next_hops, groups),
+        action=random_action(rng, next_hops, groups, counters is None or rule_id < counters),
         **fields,
     )
 
 
-def random_rules(rng, family, count, first_id=1, next_hops=(), groups=()):
-    return [random_rule(rng, family, first_id + number, next_hops, groups) for number in range(count)]
+def random_rules(rng, family, count, first_id=1, next_hops=(), groups=(), counters=None):
+    return [random_rule(rng, family, first_id + number, next_hops, groups, counters) for number in range(count)]
 
 
-def rebuilt_rules(rng, rules, keep_share=0.8, change_share=0.5, added=30, first_id=None, next_hops=(), groups=()):
+def rebuilt_rules(
+    rng, rules, keep_share=0.8, change_share=0.5, added=30, first_id=None, next_hops=(), groups=(), counters=None
+):
     """A rebuilt rule set: most rules kept under their id, half of those with a changed
     action, the rest dropped, and some new rules."""
     kept = []
@@ -472,14 +475,15 @@ def rebuilt_rules(rng, rules, keep_share=0.8, change_share=0.5, added=30, first_
         if rng.random() >= keep_share:
             continue
         if rng.random() < change_share:
-            action = random_action(rng, next_hops, groups)
+            counts = counters is None or rule.rule_id < counters
+            action = random_action(rng, next_hops, groups, counts)
             while action == rule.action:
-                action = random_action(rng, next_hops, groups)
+                action = random_action(rng, next_hops, groups, counts)
             rule = AclRule(**{**rule.__dict__, "action": action})
         kept.append(rule)
     start = first_id if first_id is not None else max(rule.rule_id for rule in rules) + 1
     family = rules[0].family
-    return kept + random_rules(rng, family, added, start, next_hops, groups)
+    return kept + random_rules(rng, family, added, start, next_hops, groups, counters)
 
 
 def key_for_rule(rng, rule, tag=0, vrf=0, ingress_class=0):

@@ -15,6 +15,7 @@ from uaru_model.consts import (
     RES_DENY,
     RES_FORWARD,
     RES_LOOKUP_ERROR,
+    SIZES,
     ST_OK,
 )
 
@@ -70,13 +71,14 @@ async def uc3_acl_replace(dut):
 
     space = AclSpace(env.size)
     builder = AclTreeBuilder(space, rng)
-    old_rules = random_rules(rng, FAMILY_IPV4, 300, 1, next_hops, groups)
+    counters = SIZES[env.size]["rule_counters"]
+    old_rules = random_rules(rng, FAMILY_IPV4, 300, 1, next_hops, groups, counters)
     old = builder.build(TABLE, 0, FAMILY_IPV4, old_rules, AclAction(qos=1))
     await load_acl(loader, old)
     await env.set_profile(0, profile_word(acl4_enable=1, acl4_table=TABLE, port_class=PORT_CLASS))
     await env.set_profile(1, profile_word(vrf=17, vrf_override=1, acl4_enable=1, acl4_table=TABLE, port_class=PORT_CLASS))
 
-    new_rules = rebuilt_rules(rng, old_rules, next_hops=next_hops, groups=groups)
+    new_rules = rebuilt_rules(rng, old_rules, next_hops=next_hops, groups=groups, counters=counters)
     new = builder.build(TABLE, 1, FAMILY_IPV4, new_rules, AclAction(qos=2, count=1))
     kept = {rule.rule_id: rule for rule in new_rules}
     changed = [rule for rule in old_rules if rule.rule_id in kept and kept[rule.rule_id].action != rule.action]
@@ -103,7 +105,7 @@ async def uc3_acl_replace(dut):
     await env.clocks(1_000)
 
     # A third version in the freed space, and a switch back to it
-    third_rules = rebuilt_rules(rng, new_rules, next_hops=next_hops, groups=groups)
+    third_rules = rebuilt_rules(rng, new_rules, next_hops=next_hops, groups=groups, counters=counters)
     third = builder.build(TABLE, 0, FAMILY_IPV4, third_rules, AclAction(deny=1))
     reused = set(third.nodes) & set(old.nodes)
     maker.acl_sets[FAMILY_IPV4] = (new_rules + third_rules, [0, 1])
@@ -158,7 +160,7 @@ async def dr15_acl_families(dut):
     space = AclSpace(env.size)
     builder = AclTreeBuilder(space, rng)
     rules4 = random_rules(rng, FAMILY_IPV4, 60, 1, range(1, 33), range(2, 6))
-    rules6 = random_rules(rng, FAMILY_IPV6, 40, 501, range(1, 33), range(2, 6))
+    rules6 = random_rules(rng, FAMILY_IPV6, 40, 101, range(1, 33), range(2, 6))
     await load_acl(loader, builder.build(4, 0, FAMILY_IPV4, rules4, AclAction(qos=4)))
     await load_acl(loader, builder.build(5, 0, FAMILY_IPV6, rules6, AclAction(qos=6)))
     invalid = AclRoot(valid=0, family=FAMILY_IPV6, default_action=AclAction(deny=1)).encode()

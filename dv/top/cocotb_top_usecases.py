@@ -24,10 +24,11 @@ from builder import (
 )
 from cocotb_top_traffic import update_commands
 from env import UaruEnv, ready_bursts, ready_random
-from review_support import Traffic
+from review_support import Traffic, read_word
 from uaru_model import (
     Key,
     counter_read,
+    host_buckets,
     ecmp_member,
     nh_write,
     profile_word,
@@ -36,6 +37,7 @@ from uaru_model import (
     sync,
 )
 from uaru_model.acl import AclAction, AclRule
+from uaru_model.model import route_kind_of_length
 from uaru_model.consts import (
     ALL_UNITS,
     CSR_CUCKOO_MOVES,
@@ -44,6 +46,7 @@ from uaru_model.consts import (
     KIND_ECMP,
     KIND_NEXT_HOP,
     LATENCY,
+    MEM_HOST_SLOT0,
     OP_ROUTE_ADD,
     OP_ROUTE_DEL,
     MEM_NH_COUNTER,
@@ -274,6 +277,34 @@ def host_and_long_prefix_updates(rng, plan, colliding, count, next_hops, long_pr
     return commands, hot, crafted
 
 
+async def check_shared_buckets(env, crafted, shared, buckets):
+    """Read every slot of the shared buckets: each entry is a present host route in one of
+    its own buckets with its route result, and each present colliding route sits in exactly
+    one slot."""
+    found = {}
+    for way, chosen in shared.items():
+        for bucket in chosen:
+            for slot in range(4):
+                word = await read_word(env, MEM_HOST_SLOT0 + 4 * way + slot, bucket, tag=0x6200)
+                if not (word.data >> 155) & 1:
+                    continue
+                family, vrf = (word.data >> 154) & 1, (word.data >> 146) & 0xFF
+                result, address = (word.data >> 128) & 0x3FFFF, word.data & ((1 << 128) - 1)
+                where = f"way {way} bucket {bucket} slot {slot}"
+                length = 32 if family == FAMILY_IPV4 else 128
+                assert env.model.head.route_get(vrf, family, length, address) == result, (
+                    f"{where} holds VRF {vrf} family {family} address {address:#x} result {result:#x}, "
+                    "which is not a present host route with that result"
+                )
+                assert host_buckets(vrf, family, address, buckets)[way] == bucket, f"{where} holds a route of another bucket"
+                found.setdefault((vrf, family, address), []).append(where)
+    for route in crafted:
+        places = found.get((route.vrf, route.family, route.prefix), [])
+        expected = 1 if env.model.route_present(route.vrf, route.family, 32, route.prefix) else 0
+        assert len(places) == expected, f"host route {route.prefix:#x} found in {places}, expected {expected} slot"
+    env.log.info("uc2: %d routes in the shared buckets", len(found))
+
+
 def interleave(rng, first, second):
     out = []
     first, second = list(first), list(second)
@@ -305,7 +336,8 @@ async def uc2_route_changes(dut):
 
     # Two way-0 and two way-1 buckets shared by 20 routes: 16 slots, so moves and table-full
     colliding = colliding_host_addresses(rng, 9, buckets, {3, 40}, {7, 51}, 20) if size == "small" else []
-    trie_plan = TablePlan(plan.next_hops, plan.groups, plan.slot_bases, [route for route in plan.routes if route.length < 32])
+    exact = [route for route in plan.routes if route_kind_of_length(route.family, route.length) in ("host", "long_prefix")]
+    trie_plan = TablePlan(plan.next_hops, plan.groups, plan.slot_bases, [route for route in plan.routes if route not in exact])
     trie_updates, hot = update_commands(rng, trie_plan, True, count=120)
     next_hops = sorted(plan.next_hops)
     exact_updates, exact_hot, crafted = host_and_long_prefix_updates(rng, plan, colliding, 80, next_hops, long_room)
@@ -327,6 +359,8 @@ async def uc2_route_changes(dut):
     await traffic.stop()
     await env.check_counters()
     moves = (await env.csr_read(CSR_CUCKOO_MOVES)) - moves_before
+    if size == "small":
+        await check_shared_buckets(env, crafted, {0: (3, 40), 1: (7, 51)}, buckets)
     env.finish()
 
     # Update rate
@@ -463,10 +497,11 @@ async def uc4_ecmp_rebalance(dut):
         for table in (new_slots, final_slots):
             if table[slot] != path[-1]:
                 path.append(table[slot])
-        assert hops[0] == path[0] and hops[-1] == path[-1] and all(hop in path for hop in hops), (
-            f"flow {number} in slot {slot} went through next hops {hops}, its slot held {path}"
-        )
-        assert hops == [hop for hop in path if hop in hops], f"flow {number} went back: {hops}, slot held {path}"
+        # The hops seen must follow the slot's members in order, so a flow whose slot kept
+        # its member has one next hop throughout.
+        assert all(hop in path for hop in hops), f"flow {number} in slot {slot} went to {hops}, its slot held {path}"
+        positions = [path.index(hop) for hop in hops]
+        assert positions == sorted(set(positions)), f"flow {number} went back: {hops}, its slot held {path}"
         if len(path) > 1:
             moved += 1
         else:
@@ -527,6 +562,7 @@ async def uc6_counters(dut):
 
     # Every clock a hit on rule 77 and on a group member's next-hop counter
     reads = 0
+    hot_reads = []
     traffic = Traffic(env, hot_key, depth=64).start()
     await env.wait_until(lambda: env.sb.keys_accepted > 500, 5_000, "key flow")
     window = env.start_window()
@@ -535,7 +571,7 @@ async def uc6_counters(dut):
             counter_read(MEM_RULE_COUNTER, 77, clear=round_number % 3 == 2),
             counter_read(MEM_NH_COUNTER, rng.choice([3, 4, 5, 6]), clear=round_number % 4 == 3),
         ]
-        await env.run_commands(commands)
+        hot_reads += (await env.run_commands(commands))[:1]
         reads += len(commands)
         await env.clocks(rng.randint(50, 400))
     env.stop_window()
@@ -564,6 +600,8 @@ async def uc6_counters(dut):
     checked = env.model.counter_reads_checked
     env.log.info("uc6: %d counter reads, %d checked against the model; %s", reads, checked, env.sb.summary())
     assert checked == reads, f"{reads} counter reads sent, {checked} checked"
+    busiest = max(record.completion.counter_value()[0] for record in hot_reads if record.completion.status == ST_OK)
+    assert busiest > 300, f"rule 77 counted at most {busiest} packets between reads"
     for record in records:
         assert record.completion.status == ST_OK
         assert record.completion.counter_value() == (0, 0), f"{record.command} after a clear with no traffic"

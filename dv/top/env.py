@@ -97,7 +97,8 @@ class UaruEnv:
     """Clock, reset, the five AXI agents, the cycle monitor, the model and the scoreboard.
 
     size is "full" or "small" (default from the UARU_SIZE variable that run_top sets).
-    model_options go to UaruModel (allow_out_of_memory, allow_ecc_error).
+    model_options go to UaruModel (allow_out_of_memory, allow_ecc_error, allow_table_full,
+    units).
     """
 
     def __init__(self, dut, size=None, seed=1, max_cycles=2_000_000, max_errors=25, **model_options):
@@ -105,6 +106,7 @@ class UaruEnv:
         self.size = size or os.environ.get("UARU_SIZE", "full")
         self.rng = random.Random(seed)
         self.max_cycles = max_cycles
+        self.max_errors = max_errors
         self.log = logging.getLogger("cocotb.uaru")
         # One lane per beat keeps the agents to one Python step per beat.
         self.model_options = model_options
@@ -140,7 +142,7 @@ class UaruEnv:
     def new_scoreboard(self):
         """Fresh model and scoreboard, as after a reset."""
         self.model = UaruModel(self.size, **self.model_options)
-        self.sb = Scoreboard(self.model, self.latency, self.log, Event)
+        self.sb = Scoreboard(self.model, self.latency, self.log, Event, self.max_errors)
         if os.environ.get("UARU_DUMP"):
             self.sb.dump = open(os.environ["UARU_DUMP"], "w")
 

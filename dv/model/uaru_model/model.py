@@ -15,7 +15,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from . import secded
-from .acl import AclAction, AclRoot, acl_search
+from .acl import AclRoot, acl_search
 from .codec import Result, bits, flow_hash
 from .consts import (
     ADDR_BITS,
@@ -75,7 +75,6 @@ from .consts import (
     UNIT_ACL,
     UNIT_COUNTERS,
     UNIT_HOST,
-    UNIT_INJECT,
     UNIT_LONG_PREFIX,
     UNIT_OPCODES,
     mem_data_bits,
