@@ -108,11 +108,14 @@ async def uc3_acl_replace(dut):
     third_rules = rebuilt_rules(rng, new_rules, next_hops=next_hops, groups=groups, counters=counters)
     third = builder.build(TABLE, 0, FAMILY_IPV4, third_rules, AclAction(deny=1))
     reused = set(third.nodes) & set(old.nodes)
+    kept = {rule.rule_id: rule for rule in third_rules}
+    changed_again = [rule for rule in new_rules if rule.rule_id in kept and kept[rule.rule_id].action != rule.action]
     maker.acl_sets[FAMILY_IPV4] = (new_rules + third_rules, [0, 1])
+    maker.aim_at_rules(changed_again, 0.4, [0, 1])
     await loader.run(third.commands())
     (switch,) = await env.run_commands([acl_switch(TABLE, tag=0x5302)])
     second_switch = switch.completion.commit_point
-    await env.clocks(2_000)
+    await env.clocks(3_000)
     await traffic.stop()
     await env.check_counters()
     env.finish()
