@@ -226,7 +226,8 @@ async def uc1_line_rate(dut):
 def host_and_long_prefix_updates(rng, plan, colliding, count, next_hops, long_prefix_room):
     """Host and long-prefix changes: the colliding host routes added one by one with deletes
     and re-adds among them, random host routes, and long-prefix adds, modifies and deletes."""
-    present = {route.ident(): route for route in plan.routes if route.length in (32, 128) or route.length > 64}
+    exact = ("host", "long_prefix")
+    present = {route.ident(): route for route in plan.routes if route_kind_of_length(route.family, route.length) in exact}
     commands = []
     hot = []
     long_held = sum(1 for route in present.values() if route.family == FAMILY_IPV6 and 64 < route.length < 128)
