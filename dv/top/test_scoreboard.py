@@ -137,3 +137,34 @@ def test_completion_before_keys_pass_their_reads():
     sb.on_command_beat(40, True, 4)
     sb.on_completion(completion_beats(change, ST_OK, 4), 70, 70, 4)
     assert len(sb.errors) == 1
+
+
+@pytest.mark.parametrize("packets", [2, 3])
+def test_counter_read_waits_for_its_keys(packets):
+    from uaru_model import counter_read
+    from uaru_model.consts import ALL_UNITS, MEM_NH_COUNTER
+
+    model = UaruModel("small", units=ALL_UNITS)
+    sb = Scoreboard(model, 52, logging.getLogger("test"), Flag, max_errors=100)
+    for cmd in (nh_write(1, next_hop_entry(egress_port=1)), route_add(0, FAMILY_IPV4, 8, 10 << 24, index=1)):
+        sb.command_queued(cmd)
+        sb.on_command_beat(1, True, 0)
+        sb.on_completion(completion_beats(cmd, ST_OK, 0), 5, 5, 0)
+    keys = [Key(tag=n, dst_addr=(10 << 24) | n, pkt_len=100 + n) for n in range(4)]
+    for number, key in enumerate(keys):
+        sb.key_queued(key)
+        sb.on_key_accepted(10 + number)
+
+    # Three keys below the commit point, whose results are still queued at the completion
+    read = counter_read(MEM_NH_COUNTER, 1, clear=True)
+    sb.command_queued(read)
+    sb.on_command_beat(12, True, 3)
+    value = (100 + 101 + 102) << 64 | packets
+    header = read.opcode | (2 << 8) | (read.tag << 16) | (ST_OK << 32) | (3 << 64)
+    sb.on_completion([header, value], 70, 70, 4)
+    assert not sb.errors and model.counter_reads_checked == 0
+    for number, key in enumerate(keys):
+        sb.on_result(model.expected(key, number).encode(), 62 + number, 62 + number)
+    assert sb.final_check() == (packets == 3)
+    assert model.counter_reads_checked == 1
+    assert model.counter_total(MEM_NH_COUNTER, 1) == (1, 103)
