@@ -6,10 +6,12 @@ commands on the command port, so the model follows every change through the scor
 
 from dataclasses import dataclass, field
 
+from acl_tree import key_for_rule
 from uaru_model import (
     Key,
     ecmp_group,
     ecmp_member,
+    host_buckets,
     next_hop_entry,
     nh_write,
     prefix_from_top,
@@ -326,8 +328,6 @@ def add_exact_routes(rng, plan, vrfs, hosts4, hosts6, long_prefixes, next_hops, 
 def colliding_host_addresses(rng, vrf, buckets, ways0, ways1, count, limit=2_000_000):
     """IPv4 /32 addresses of vrf whose way-0 bucket is in ways0 and way-1 bucket in ways1,
     so that they compete for the 4 * (len(ways0) + len(ways1)) slots of those buckets."""
-    from uaru_model import host_buckets
-
     found = []
     for _ in range(limit):
         address = (10 << 24) | rng.getrandbits(24)
@@ -360,8 +360,6 @@ class MixedKeyMaker:
         self.hot_share = share
 
     def __call__(self):
-        from acl_tree import key_for_rule
-
         rng = self.rng
         key = self.route_maker()
         if self.hot_rules and rng.random() < self.hot_share:
@@ -371,8 +369,7 @@ class MixedKeyMaker:
             rule = rng.choice(rules)
         else:
             return key
-        aimed = key_for_rule(rng, rule, tag=key.tag, vrf=rng.choice(self.vrfs), ingress_class=rng.choice(classes))
-        return aimed
+        return key_for_rule(rng, rule, tag=key.tag, vrf=rng.choice(self.vrfs), ingress_class=rng.choice(classes))
 
 
 # ACL TABLES

@@ -7,7 +7,7 @@ import zlib
 
 import cocotb
 
-from acl_tree import AclSpace, AclTreeBuilder, random_rules
+from acl_tree import AclSpace, AclTreeBuilder, key_for_rule, random_rules
 from builder import (
     KeyMaker,
     MixedKeyMaker,
@@ -553,8 +553,6 @@ async def uc6_counters(dut):
             pkt_len=rng.randint(64, 9000),
         )
         return key
-
-    from acl_tree import key_for_rule
 
     def mixed_key():
         if rng.random() < 0.3:
