@@ -95,6 +95,7 @@ UNIT_COUNTERS = "counters"
 UNIT_INJECT = "inject"
 LEGACY_UNITS = frozenset()
 ALL_UNITS = frozenset((UNIT_HOST, UNIT_LONG_PREFIX, UNIT_ACL, UNIT_COUNTERS, UNIT_INJECT))
+BLOCK_UNITS = LEGACY_UNITS  # what a model expects unless a test names its units
 UNIT_OPCODES = {
     OP_ACL_NODE: UNIT_ACL,
     OP_ACL_RULE: UNIT_ACL,

@@ -26,7 +26,7 @@ from .consts import (
     HOST_WAYS,
     KIND_ECMP,
     KIND_NEXT_HOP,
-    LEGACY_UNITS,
+    BLOCK_UNITS,
     MAX_SLOT_COUNT,
     MEM_ACL_ROOT,
     MEM_ECMP_GROUP,
@@ -264,8 +264,7 @@ class UaruModel:
     """Reference model.
 
     size is "full" or "small". units is the set of units the block is expected to have
-    (consts.ALL_UNITS for the full specification; the default is the block whose host
-    table, long-prefix table, ACL, counters and MEM_INJECT are not built yet).
+    (consts.ALL_UNITS for the full specification; the default is consts.BLOCK_UNITS).
     allow_out_of_memory lets a ROUTE_ADD that the model expects to succeed complete with
     OUT_OF_MEMORY and leave the table unchanged, because the model does not track trie
     memory. allow_table_full does the same for TABLE_FULL on a host route, because the
@@ -277,7 +276,7 @@ class UaruModel:
         self, size="full", allow_out_of_memory=False, allow_ecc_error=False, allow_table_full=False, units=None
     ):
         self.size = size
-        self.units = LEGACY_UNITS if units is None else frozenset(units)
+        self.units = BLOCK_UNITS if units is None else frozenset(units)
         self.allow_out_of_memory = allow_out_of_memory
         self.allow_ecc_error = allow_ecc_error
         self.allow_table_full = allow_table_full
