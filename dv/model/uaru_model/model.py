@@ -15,8 +15,8 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from . import secded
-from .acl import AclRoot, acl_search
-from .codec import Result, bits, flow_hash
+from .acl import AclRoot, acl_search, key_field, slot_lane
+from .codec import Result, bits, flow_hash, host_buckets
 from .consts import (
     ADDR_BITS,
     ALL_UNITS,
@@ -28,9 +28,13 @@ from .consts import (
     KIND_NEXT_HOP,
     BLOCK_UNITS,
     MAX_SLOT_COUNT,
+    MEM_ACL_L2,
+    MEM_ACL_LANE0,
     MEM_ACL_ROOT,
     MEM_ECMP_GROUP,
     MEM_ECMP_MEMBER,
+    MEM_HOST_SLOT0,
+    MEM_LP_ARRAY,
     MEM_NEXT_HOP,
     MEM_NH_COUNTER,
     MEM_RULE_COUNTER,
@@ -98,6 +102,7 @@ WRITING_OPCODES = (
 WORD_MEMS = (MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER, MEM_ACL_ROOT)
 COUNTER_MEMS = (MEM_RULE_COUNTER, MEM_NH_COUNTER)
 COUNTER_MASK = (1 << 64) - 1
+HOST_MEMS = tuple(range(MEM_HOST_SLOT0, MEM_HOST_SLOT0 + HOST_WAYS * HOST_SLOTS))
 
 
 def route_kind_of_length(family, length):
@@ -141,6 +146,8 @@ class TableState:
         self.acl_rules = {}  # (table, version): rule list of the tree below that root
         self.acl_active = {}  # table: active version
         self.route_counts = {}  # "host" and "long_prefix": routes held
+        self.bad_host = set()  # (mem, bucket) of host slots holding an uncorrectable word
+        self.bad_long_prefix = set()  # compare-array entries holding an uncorrectable word
 
     def route_get(self, vrf, family, length, prefix):
         return self.routes.get((vrf, family), {}).get((length, prefix_top(family, length, prefix)))
@@ -183,6 +190,23 @@ class TableState:
     def word(self, mem, addr):
         return self.words.get((mem, addr), (0, 0))
 
+    def _track_fault(self, mem, addr):
+        # Host slots and compare entries hold what the block placed there, which the
+        # model does not know. Their word here is the planted error pattern (or a raw
+        # MEM_WRITE), and SECDED is linear, so the pattern alone decides the error kind.
+        if mem in HOST_MEMS:
+            faults = self.bad_host
+        elif mem == MEM_LP_ARRAY:
+            faults = self.bad_long_prefix
+        else:
+            return
+        data, check = self.word(mem, addr)
+        where = (mem, addr) if mem in HOST_MEMS else addr
+        if secded.decode(data, check, mem_data_bits(mem))[3]:
+            faults.add(where)
+        else:
+            faults.discard(where)
+
     def apply(self, operation):
         kind = operation[0]
         if kind == "add":
@@ -194,10 +218,15 @@ class TableState:
         elif kind == "word":
             _, mem, addr, data, check = operation
             self.words[(mem, addr)] = (data, check)
+            self._track_fault(mem, addr)
         elif kind == "flip":
             _, mem, addr, data_flips, check_flips = operation
             data, check = self.word(mem, addr)
             self.words[(mem, addr)] = (data ^ data_flips, check ^ check_flips)
+            self._track_fault(mem, addr)
+        elif kind == "lp_repair":
+            self.words.pop((MEM_LP_ARRAY, operation[1]), None)
+            self._track_fault(MEM_LP_ARRAY, operation[1])
         elif kind == "acl_root":
             _, table, version, root, check, rules = operation
             self.words[(MEM_ACL_ROOT, 2 * table + version)] = (root, check)
@@ -289,6 +318,7 @@ class UaruModel:
         self.commands_completed = 0
         self.last_commit_point = 0
         self.opaque_writes = 0
+        self._open_errors = []  # reasons a lookup may also end in LOOKUP_ERROR
 
         # Counters, in key order
         self.counters = {}  # (mem, index): [packets, bytes]
@@ -379,12 +409,15 @@ class UaruModel:
             addr = bits(payload, 19, 8)
             if not 2 <= level <= 9 or addr >= sizes["acl_nodes"]:
                 return ST_BAD_COMMAND, None, False
-            return ST_OK, ("acl_word", "node", level, addr), True
+            node = bits(payload, 127, 64)
+            return ST_OK, ("word", MEM_ACL_L2 + level - 2, addr, node, secded.encode(node, 64)), True
         if cmd.opcode == OP_ACL_RULE:
             row = bits(payload, 18, 8)
             if row >= sizes["acl_rows"]:
                 return ST_BAD_COMMAND, None, False
-            return ST_OK, ("acl_word", "rule", bits(payload, 2, 0), row), True
+            word = bits(payload, 607, 96)
+            lane = bits(payload, 2, 0)
+            return ST_OK, ("word", MEM_ACL_LANE0 + lane, row, word, secded.encode(word, 512)), True
         if cmd.opcode == OP_ACL_ROOT:
             table = bits(payload, 5, 0)
             version = bits(payload, 8, 8)
@@ -496,6 +529,9 @@ class UaruModel:
             errors.append(f"completion beats field {cpl.beats}, frame {cpl.frame_beats}, expected {expected_beats}")
         if cmd.opcode == OP_MEM_READ and status == ST_OK and accepted:
             errors += self._check_mem_read(cmd, cpl)
+            repair = self._long_prefix_repair(cmd, cpl)
+            if repair is not None:
+                operation, writes = repair, True
         elif cpl.data:
             errors.append(f"data {cpl.data:#x}, expected 0")
 
@@ -542,6 +578,18 @@ class UaruModel:
                 if bin(operation[3]).count("1") + bin(operation[4]).count("1") > 1:
                     self.opaque_writes += 1
         return check
+
+    def _long_prefix_repair(self, cmd, cpl):
+        """A clean MEM_READ of a compare entry that holds a planted error shows the reload
+        from the golden copy: keys from its commit point on see the clean entry."""
+        mem = bits(cmd.payload, 5, 0)
+        addr = bits(cmd.payload, 31, 8)
+        if mem != MEM_LP_ARRAY or (mem, addr) not in self.head.words:
+            return None
+        _, syndrome, _, _ = cpl.mem_read_fields()
+        if syndrome:
+            return None
+        return ("lp_repair", addr)
 
     def _check_mem_read(self, cmd, cpl):
         errors = []
@@ -676,7 +724,14 @@ class UaruModel:
         """Every Expectation that key number key_num may meet (more than one only while a
         profile write is in flight)."""
         self._move_view(key_num)
-        return [self._lookup(key, profile) for profile in self.profiles_for(key.ingress_class, key_num)]
+        out = []
+        for profile in self.profiles_for(key.ingress_class, key_num):
+            self._open_errors = []
+            expectation = self._lookup(key, profile)
+            out.append(expectation)
+            if self._open_errors and expectation.result.status != RES_LOOKUP_ERROR:
+                out.append(self._lookup_error(expectation.result, " or ".join(self._open_errors)))
+        return out
 
     def expected(self, key, key_num):
         """The expected Result of key number key_num (first candidate)."""
@@ -710,17 +765,84 @@ class UaruModel:
             return None
         if root.family != family:
             return "error"
+        if self._acl_walk_error(state, key, family, root.node, bits(profile, 31, 24)):
+            return "error"
         rule = acl_search(state.acl_rules.get((table, version), ()), key, bits(profile, 31, 24))
         if rule is None:
             return root.default_action, None
         return rule.action, rule
+
+    def _acl_walk_error(self, state, key, family, node, port_class):
+        """Whether the key's walk below the root reads an uncorrectable node or rule-lane
+        word. The walk follows the node words that ACL_NODE wrote, as the specification
+        describes it. A bad lane of the leaf's row outside its slot mask is an open case
+        (the specification does not say whether those lanes are read), noted in
+        _open_errors."""
+        level = 1
+        while True:
+            kind = node & 3
+            if kind == 1:
+                index = 0
+                for number in range(3):
+                    cut = (node >> (2 + 14 * number)) & 0x3FFF
+                    width, offset, field_id = cut & 0xF, (cut >> 4) & 0x7F, cut >> 11
+                    if width:
+                        value = (key_field(key, field_id, port_class) >> offset) & ((1 << width) - 1)
+                        index = (index << width) | value
+                level += 1
+                if level > 9:
+                    return False
+                mem = MEM_ACL_L2 + level - 2
+                addr = ((node >> 44) & 0xFFF) + index
+                if addr >= self.depth(mem):
+                    return False
+                node, bad = self._read_word(state, mem, addr)
+                if bad:
+                    return True
+            elif kind == 2:
+                row = (node >> 2) & 0x7FF
+                mask = (node >> 13) & 0xFFFF
+                lanes = {slot_lane(family, slot)[0] for slot in range(16) if (mask >> slot) & 1}
+                for lane in range(8):
+                    mem = MEM_ACL_LANE0 + lane
+                    if row >= self.depth(mem) or (mem, row) not in state.words:
+                        continue
+                    if self._read_word(state, mem, row)[1]:
+                        if lane in lanes:
+                            return True
+                        self._open_errors.append(f"rule lane {lane} row {row} outside the leaf's slots")
+                return False
+            else:
+                return False
+
+    def _route_path_error(self, state, key, vrf, family):
+        """Whether the route lookup of the key reads an uncorrectable word of the host
+        table (both buckets of its VRF, family and address). An uncorrectable compare
+        entry gives an open case for an IPv6 key without a host route, because the block
+        reloads the entry from its golden copy at once and the model learns the reload
+        point only from a later clean MEM_READ."""
+        if state.bad_host:
+            buckets = host_buckets(vrf, family, key.lookup_addr(), SIZES[self.size]["host_buckets"])
+            for mem, bucket in state.bad_host:
+                way = (mem - MEM_HOST_SLOT0) // HOST_SLOTS
+                if buckets[way] == bucket:
+                    return True
+        if state.bad_long_prefix and family == FAMILY_IPV6:
+            if state.route_get(vrf, family, 128, key.lookup_addr()) is None:
+                entries = ", ".join(str(addr) for addr in sorted(state.bad_long_prefix))
+                self._open_errors.append(f"compare entry {entries} before its reload")
+        return False
 
     def _lookup(self, key, profile):
         state = self.view
         result = Result(tag=key.tag & 0xFFFF, flow_hash=flow_hash(key))
         acl = self.acl_outcome(state, key, profile)
         if acl == "error":
-            return self._lookup_error(result, "ACL root")
+            return self._lookup_error(result, "ACL root, node or rule lane")
+        if bits(profile, 9, 9):
+            route_vrf = bits(profile, 7, 0) if bits(profile, 8, 8) else key.vrf & 0xFF
+            if self._route_path_error(state, key, route_vrf, key.family & 1):
+                return self._lookup_error(result, "host bucket")
         action = None
         if acl is not None:
             action, rule = acl

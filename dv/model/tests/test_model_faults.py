@@ -1,0 +1,112 @@
+from test_model_units import acl_model, completion, full_model, ip4, rule4, run
+
+from uaru_model import Completion, Key, acl_node, host_buckets, mem_inject, mem_read, mem_write, route_add, secded
+from uaru_model.acl import AclAction, AclRoot, acl_internal, acl_leaf, F_DST_ADDR
+from uaru_model.consts import (
+    FAMILY_IPV4,
+    FAMILY_IPV6,
+    MEM_ACL_L2,
+    MEM_ACL_LANE0,
+    MEM_HOST_SLOT0,
+    MEM_LP_ARRAY,
+    RES_FORWARD,
+    RES_LOOKUP_ERROR,
+    SRC_LONG_PREFIX,
+    ST_OK,
+)
+from uaru_model import acl_root, acl_rule
+
+BUCKETS = 64
+
+
+def statuses(model, key, key_num):
+    return sorted(expectation.result.status for expectation in model.candidates(key, key_num))
+
+
+# HOST SLOTS
+def test_host_double_bit_hits_both_ways_keys_only():
+    model = full_model()
+    key = Key(dst_addr=ip4("10.1.7.9"))
+    way0, way1 = host_buckets(0, FAMILY_IPV4, ip4("10.1.7.9"), BUCKETS)
+    run(model, mem_inject(MEM_HOST_SLOT0 + 2, way0, 3), commit_point=5)
+    assert statuses(model, key, 6) == [RES_FORWARD]
+    run(model, mem_inject(MEM_HOST_SLOT0 + 4 + 1, way1, 3, 140), commit_point=8)
+    assert statuses(model, key, 7) == [RES_FORWARD]
+    assert statuses(model, key, 8) == [RES_LOOKUP_ERROR]
+    others = [Key(dst_addr=ip4(f"10.1.{n}.1")) for n in range(40)]
+    clean = [other for other in others if host_buckets(0, FAMILY_IPV4, other.dst_addr, BUCKETS)[1] != way1]
+    assert clean and all(statuses(model, other, 9) == [RES_FORWARD] for other in clean)
+
+    # A raw MEM_WRITE of a clean codeword repairs the word
+    run(model, mem_write(MEM_HOST_SLOT0 + 5, way1, 0), commit_point=12)
+    assert statuses(model, key, 12) == [RES_FORWARD]
+
+
+def test_host_bucket_of_profile_vrf():
+    model = full_model()
+    run(model, route_add(4, FAMILY_IPV4, 0, 0, index=3))
+    key = Key(dst_addr=ip4("10.1.7.9"), vrf=4)
+    way0 = host_buckets(4, FAMILY_IPV4, key.dst_addr, BUCKETS)[0]
+    run(model, mem_inject(MEM_HOST_SLOT0, way0, 1, 2), commit_point=1)
+    assert statuses(model, key, 2) == [RES_LOOKUP_ERROR]
+
+
+# LONG-PREFIX ARRAY
+def test_long_prefix_error_open_until_clean_read():
+    model = full_model()
+    prefix = 0x2001_0DB8 << 96
+    run(model, route_add(0, FAMILY_IPV6, 80, prefix, index=3))
+    run(model, route_add(0, FAMILY_IPV6, 128, prefix | 5, index=4))
+    v6 = Key(family=FAMILY_IPV6, dst_addr=prefix | 9)
+    host = Key(family=FAMILY_IPV6, dst_addr=prefix | 5)
+    v4 = Key(dst_addr=ip4("10.1.1.1"))
+    run(model, mem_inject(MEM_LP_ARRAY, 3, 10), commit_point=4)
+    assert statuses(model, v6, 5) == [RES_FORWARD]
+    run(model, mem_inject(MEM_LP_ARRAY, 4, 10, 11), commit_point=6)
+    assert statuses(model, v6, 5) == [RES_FORWARD]
+    assert statuses(model, v6, 7) == [RES_FORWARD, RES_LOOKUP_ERROR]
+    assert model.candidates(v6, 7)[0].result.source == SRC_LONG_PREFIX
+    assert statuses(model, host, 7) == [RES_FORWARD]
+    assert statuses(model, v4, 7) == [RES_FORWARD]
+
+    # A MEM_READ that still shows the error changes nothing, a clean one closes the window
+    _, syndrome, _, _ = secded.decode(0b11, 0, 163)
+    cmd = mem_read(MEM_LP_ARRAY, 4)
+    header = cmd.opcode | (5 << 8) | (ST_OK << 32) | (9 << 64) | ((syndrome << 16 | 1 << 29) << 96)
+    assert not model.complete(cmd, Completion.decode([header, 0b11, 0, 0, 0])).errors
+    assert statuses(model, v6, 10) == [RES_FORWARD, RES_LOOKUP_ERROR]
+    run(model, mem_read(MEM_LP_ARRAY, 4), commit_point=11, beats=5, extra_beats=(0, 0, 0, 0))
+    assert statuses(model, v6, 10) == [RES_FORWARD, RES_LOOKUP_ERROR]
+    assert statuses(model, v6, 11) == [RES_FORWARD]
+
+
+# ACL WALK
+def test_acl_node_and_lane_errors_follow_the_walk():
+    low = rule4(1, 1, AclAction(qos=4), dst_prefix=ip4("10.1.0.0"), dst_len=16)
+    high = rule4(2, 1, AclAction(qos=5), dst_prefix=ip4("10.129.0.0"), dst_len=16)
+    model = acl_model([low, high])
+    # Root cuts one bit of the destination (bit 23), children at level 2 words 8 and 9
+    root = AclRoot(valid=1, family=FAMILY_IPV4, default_action=AclAction(qos=3), node=acl_internal(8, [(F_DST_ADDR, 23, 1)]))
+    run(model, acl_rule(0, 6, FAMILY_IPV4, low.encode()))
+    run(model, acl_rule(1, 6, FAMILY_IPV4, high.encode()))
+    run(model, acl_node(2, 8, acl_leaf(6, 0b0001)))
+    run(model, acl_node(2, 9, acl_leaf(6, 0b0100)))
+    run(model, acl_root(5, 0, root.encode(), rules=[low, high]))
+    left = Key(dst_addr=ip4("10.1.3.3"))
+    right = Key(dst_addr=ip4("10.129.3.3"))
+    assert model.expected(left, 1).qos == 4 and model.expected(right, 1).qos == 5
+
+    run(model, mem_inject(MEM_ACL_L2, 8, 7, 9), commit_point=2)
+    assert statuses(model, left, 2) == [RES_LOOKUP_ERROR]
+    assert statuses(model, right, 2) == [RES_FORWARD]
+    run(model, mem_write(MEM_ACL_L2, 8, acl_leaf(6, 0b0001)), commit_point=3)
+    assert statuses(model, left, 3) == [RES_FORWARD]
+
+    # Lane 1 holds slots 2 and 3: the right leaf reads it, the left leaf has it in its row only
+    run(model, mem_inject(MEM_ACL_LANE0 + 1, 6, 0, 300), commit_point=4)
+    assert statuses(model, right, 4) == [RES_LOOKUP_ERROR]
+    assert statuses(model, left, 4) == [RES_FORWARD, RES_LOOKUP_ERROR]
+    run(model, mem_inject(MEM_ACL_LANE0 + 1, 6, 0, 300), commit_point=5)
+    run(model, mem_inject(MEM_ACL_LANE0, 6, 12), commit_point=6)
+    assert statuses(model, left, 6) == [RES_FORWARD] and statuses(model, right, 6) == [RES_FORWARD]
+    assert model.expected(left, 6).qos == 4
