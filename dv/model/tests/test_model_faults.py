@@ -1,4 +1,4 @@
-from test_model_units import acl_model, completion, full_model, ip4, rule4, run
+from test_model_units import acl_model, full_model, ip4, rule4, run
 
 from uaru_model import Completion, Key, acl_node, host_buckets, mem_inject, mem_read, mem_write, route_add, secded
 from uaru_model.acl import AclAction, AclRoot, acl_internal, acl_leaf, F_DST_ADDR
