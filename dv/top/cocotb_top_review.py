@@ -24,6 +24,12 @@ from review_support import (
 )
 from uaru_model import (
     Command,
+    acl_node,
+    acl_root,
+    acl_rule,
+    acl_switch,
+    counter_read,
+    mem_inject,
     ecmp_group,
     ecmp_group_raw,
     ecmp_member,
@@ -37,9 +43,9 @@ from uaru_model import (
     route_raw,
     secded,
     sync,
-    unbuilt,
 )
 from uaru_model.consts import (
+    ALL_UNITS,
     CSR_CONTROL,
     CSR_ECC_CORRECTED,
     CSR_ECC_UNCORRECTABLE,
@@ -54,13 +60,12 @@ from uaru_model.consts import (
     KIND_ECMP,
     KIND_NEXT_HOP,
     LATENCY,
+    MEM_ACL_L2,
+    MEM_ACL_LANE0,
+    MEM_LP_ARRAY,
     MEM_NEXT_HOP,
-    OP_ACL_NODE,
-    OP_ACL_ROOT,
-    OP_ACL_RULE,
-    OP_ACL_SWITCH,
-    OP_COUNTER_READ,
-    OP_MEM_INJECT,
+    MEM_NH_COUNTER,
+    MEM_RULE_COUNTER,
     OP_ROUTE_ADD,
     OP_ROUTE_MOD,
     PROFILE_RESET,
@@ -537,15 +542,33 @@ def malformed_commands(size):
         route_add(0, FAMILY_IPV6, 65, 0x2001 << 112, index=4),
         route_add(0, FAMILY_IPV6, 128, 0x2001 << 112, index=4),
     ]
-    for opcode in (OP_ACL_NODE, OP_ACL_RULE, OP_ACL_ROOT, OP_ACL_SWITCH, OP_COUNTER_READ, OP_MEM_INJECT):
-        cases.append(unbuilt(opcode))
+    # ACL, counter and inject commands, refused and accepted
+    node_depth = mem_depth(size, MEM_ACL_L2, ALL_UNITS)
+    rows = mem_depth(size, MEM_ACL_LANE0, ALL_UNITS)
+    cases += [
+        acl_node(1, 0, 0),
+        acl_node(2, node_depth, 0),
+        acl_rule(0, rows, FAMILY_IPV4, 0),
+        counter_read(MEM_NEXT_HOP, 0),
+        counter_read(MEM_RULE_COUNTER, mem_depth(size, MEM_RULE_COUNTER, ALL_UNITS)),
+        mem_inject(63, 0, 0),
+        mem_inject(MEM_NEXT_HOP, nh_depth, 0),
+        mem_inject(MEM_NEXT_HOP, 0, 32 + secded.check_bits(32)),
+        mem_inject(MEM_NEXT_HOP, 0, 3, 3),
+        malformed(acl_rule(0, 0, FAMILY_IPV4, 0), beats=4),
+        malformed(counter_read(MEM_NH_COUNTER, 0), frame_beats=2),
+        acl_root(63, 0, 0),
+        acl_switch(63),
+        counter_read(MEM_NH_COUNTER, 1),
+        mem_inject(MEM_NEXT_HOP, nh_depth - 1, 5),
+    ]
     return cases
 
 
 @cocotb.test()
 async def malformed_under_traffic(dut):
     """Malformed and refused commands between good ones, with keys flowing."""
-    env, loader = await setup(dut, seed=220)
+    env, loader = await setup(dut, seed=220, units=ALL_UNITS)
     vrf = 0
     await loader.routes([Route(vrf, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), KIND_NEXT_HOP, 1)])
     assert await env.csr_write(CSR_IRQ_STATUS, 0xF) == 0
@@ -562,6 +585,7 @@ async def malformed_under_traffic(dut):
     bad = sum(1 for record in records if record.completion.status == ST_BAD_COMMAND)
     unsupported = sum(1 for record in records if record.completion.status == ST_UNSUPPORTED)
     env.log.info("malformed: %d BAD_COMMAND, %d UNSUPPORTED of %d cases", bad, unsupported, len(cases))
+    assert not unsupported, f"{unsupported} commands completed UNSUPPORTED with every unit built"
     for record in records[1::2]:
         assert record.completion.status == ST_OK, f"good command after a bad one: {record.command} gave {record.completion.status_name}"
     irq_status = await env.csr_read(CSR_IRQ_STATUS)
@@ -631,9 +655,9 @@ async def profile_fields(dut):
 @cocotb.test()
 async def prefix_lengths(dut):
     """One prefix of every trie length for both families, each the sibling of the path to
-    the next, so every length is the longest match of half its range. Then every refused
-    length."""
-    env, loader = await setup(dut, seed=223)
+    the next, so every length is the longest match of half its range. Then the host lengths,
+    and the long-prefix lengths in batches that fit the long-prefix table."""
+    env, loader = await setup(dut, seed=223, units=ALL_UNITS)
     vrf = 6
     routes = []
     regions = []
@@ -650,16 +674,32 @@ async def prefix_lengths(dut):
             routes.append(Route(vrf, family, length, sibling, KIND_NEXT_HOP, 1 + (length + 17) % NEXT_HOPS))
             regions.append((vrf, family, sibling, length))
     await loader.routes(routes)
-    traffic = Traffic(env, AimedKeys(env.rng, regions, vrfs=[vrf])).start()
+    maker = AimedKeys(env.rng, regions, vrfs=[vrf])
+    traffic = Traffic(env, maker).start()
     await env.clocks(2_000)
 
-    # Lengths that the trie does not take
-    refused = [route_add(vrf, FAMILY_IPV4, 32, anchors[FAMILY_IPV4], index=1)]
-    refused += [route_add(vrf, FAMILY_IPV6, length, anchors[FAMILY_IPV6], index=1) for length in range(65, 129)]
-    for number, command in enumerate(refused):
-        command.tag = 0xD00 + number
-    records = await send_all(env, refused)
-    assert all(record.completion.status == ST_UNSUPPORTED for record in records)
+    # Host lengths, then long-prefix lengths a table's worth at a time
+    def sibling_route(family, length):
+        width = 32 if family == FAMILY_IPV4 else 128
+        prefix = (anchors[family] >> (width - length)) << (width - length)
+        return Route(vrf, family, length, prefix ^ (1 << (width - length)), KIND_NEXT_HOP, 1 + (length + 17) % NEXT_HOPS)
+
+    hosts = [sibling_route(FAMILY_IPV4, 32), sibling_route(FAMILY_IPV6, 128)]
+    room = mem_depth(env.size, MEM_LP_ARRAY, ALL_UNITS)
+    longs = [sibling_route(FAMILY_IPV6, length) for length in range(65, 128)]
+    tag = 0xD00
+    for start in range(0, len(longs), room):
+        batch = (hosts if start == 0 else []) + longs[start : start + room]
+        commands = [route.add(tag=tag + number) for number, route in enumerate(batch)]
+        tag += len(commands)
+        records = await send_all(env, commands)
+        assert all(record.completion.status == ST_OK for record in records), [r.completion.status_name for r in records]
+        maker.regions = regions + [(route.vrf, route.family, route.prefix, route.length) for route in hosts + batch]
+        await env.clocks(1_500)
+        deletes = [route_del(vrf, route.family, route.length, route.prefix, tag=tag + n) for n, route in enumerate(longs[start : start + room])]
+        tag += len(deletes)
+        records = await send_all(env, deletes)
+        assert all(record.completion.status == ST_OK for record in records), [r.completion.status_name for r in records]
     await traffic.stop()
 
     matched = {}
@@ -667,7 +707,7 @@ async def prefix_lengths(dut):
         if record.checked and record.result.status == RES_FORWARD:
             key = (record.key.family, record.result.match_len)
             matched[key] = matched.get(key, 0) + 1
-    missing = [(family, length) for family, top in ((FAMILY_IPV4, 31), (FAMILY_IPV6, 64)) for length in range(top + 1) if (family, length) not in matched]
+    missing = [(family, length) for family, top in ((FAMILY_IPV4, 32), (FAMILY_IPV6, 128)) for length in range(top + 1) if (family, length) not in matched]
     env.log.info("prefix lengths: %d family and length pairs matched, missing %s", len(matched), missing)
     assert not missing, f"no key matched these (family, length) pairs: {missing}"
     await finish(env)

@@ -1,4 +1,4 @@
-from test_model_units import acl_model, full_model, ip4, rule4, run
+from test_model_units import acl_model, completion, full_model, ip4, rule4, run
 
 from uaru_model import Completion, Key, acl_node, host_buckets, mem_inject, mem_read, mem_write, route_add, secded
 from uaru_model.acl import AclAction, AclRoot, acl_internal, acl_leaf, F_DST_ADDR
@@ -110,3 +110,23 @@ def test_acl_node_and_lane_errors_follow_the_walk():
     run(model, mem_inject(MEM_ACL_LANE0, 6, 12), commit_point=6)
     assert statuses(model, left, 6) == [RES_FORWARD] and statuses(model, right, 6) == [RES_FORWARD]
     assert model.expected(left, 6).qos == 4
+
+
+# INJECT CHECKS
+def test_inject_same_bit_twice_is_refused():
+    model = full_model()
+    assert model.decide(mem_inject(MEM_HOST_SLOT0, 3, 9, 9))[0] != ST_OK
+    assert model.decide(mem_inject(MEM_HOST_SLOT0, 3, 9, 10))[0] == ST_OK
+
+
+def test_acl_switch_reports_the_new_version():
+    model = full_model()
+    from uaru_model import acl_switch
+
+    cmd = acl_switch(7)
+    assert model.complete(cmd, completion(cmd, ST_OK, 0)).errors
+    header = cmd.opcode | (1 << 8) | (ST_OK << 32) | (1 << 96)
+    model = full_model()
+    assert not model.complete(cmd, Completion.decode([header])).errors
+    header = cmd.opcode | (1 << 8) | (ST_OK << 32) | (3 << 64)
+    assert not model.complete(cmd, Completion.decode([header])).errors

@@ -254,7 +254,9 @@ def test_acl_switch_by_commit_point():
     run(model, acl_root(5, 1, root, rules=new), commit_point=10)
     key = Key(dst_addr=ip4("10.1.1.1"))
     assert model.expected(key, 15).status == RES_DENY
-    run(model, acl_switch(5), commit_point=20)
+    switch = acl_switch(5)
+    header = switch.opcode | (1 << 8) | (20 << 64) | (1 << 96)  # data bit 0: the new version
+    assert not model.complete(switch, Completion.decode([header])).errors
     assert model.acl_active_version(5) == 1
     assert model.expected(key, 19).status == RES_DENY
     result = model.expected(key, 20)

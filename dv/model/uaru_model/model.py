@@ -450,7 +450,7 @@ class UaruModel:
                 flips = [bits(payload, 41, 32)]
                 if bits(payload, 47, 47):
                     flips.append(bits(payload, 57, 48))
-                if any(position >= width + code_bits for position in flips):
+                if any(position >= width + code_bits for position in flips) or len(set(flips)) < len(flips):
                     return ST_BAD_COMMAND, None, False
                 data_flips = check_flips = 0
                 for position in flips:
@@ -532,6 +532,11 @@ class UaruModel:
             repair = self._long_prefix_repair(cmd, cpl)
             if repair is not None:
                 operation, writes = repair, True
+        elif cmd.opcode == OP_ACL_SWITCH and status == ST_OK and accepted:
+            # Data bit 0 is the table's new active version
+            version = self.head.acl_active.get(operation[1], 0) ^ 1
+            if cpl.data != version:
+                errors.append(f"ACL_SWITCH data {cpl.data:#x}, expected the new active version {version}")
         elif cpl.data:
             errors.append(f"data {cpl.data:#x}, expected 0")
 
@@ -676,7 +681,8 @@ class UaruModel:
         if result.status == RES_FORWARD:
             hits.append((MEM_NH_COUNTER, result.next_hop))
         if result.acl_hit and result.acl_count:
-            hits.append((MEM_RULE_COUNTER, result.rule_id))
+            # Rule ids beyond the counter table wrap, which happens only in the small build
+            hits.append((MEM_RULE_COUNTER, result.rule_id % self.depth(MEM_RULE_COUNTER)))
         for where in hits:
             if where in self.poisoned:
                 continue
