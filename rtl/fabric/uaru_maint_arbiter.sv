@@ -93,10 +93,7 @@ module uaru_maint_arbiter
   logic                         queue_push;
   logic                         queue_pop;
   maint_req_t                   queue_head;
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic       [QueueCountW-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // An access posted to an empty queue goes straight to the head register
   assign head_free  = !head_valid || head_performed;
@@ -151,7 +148,26 @@ module uaru_maint_arbiter
   assign fabric_ram_head.min_seq = min_seq;
   assign fabric_ram_head.req = head_req;
 
-  assign fabric_intake_queue_busy = head_valid || !queue_empty;
+  // SCRUB ACCESSES
+  // A waiting scrub access takes idle cycles only, so it must not make the
+  // intake insert bubbles. The count covers the head and the queue.
+  logic [QueueCountW:0] scrub_held_q;
+  logic                 scrub_post;
+  logic                 scrub_pop;
+
+  assign scrub_post = post_valid && (post_req.requester == REQ_SCRUB);
+  assign scrub_pop  = head_performed && (head_req.requester == REQ_SCRUB);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_held_q <= '0;
+    end else if (scrub_post != scrub_pop) begin
+      scrub_held_q <= scrub_post ? scrub_held_q + 1'b1 : scrub_held_q - 1'b1;
+    end
+  end
+
+  assign fabric_intake_queue_busy = ((QueueCountW + 1)'(head_valid) + (QueueCountW + 1)'(queue_count)) >
+      scrub_held_q;
 
   // PERFORMED ACCESS REPORT
   always_ff @(posedge clk or negedge rst_n) begin

@@ -13,6 +13,10 @@ module uaru_key_intake
     input profile_t csr_intake_profile[NumProfile],
     input logic fabric_intake_init_done,
     input logic maint_intake_pending,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic scrub_intake_request,  // every idle cycle already leaves as a bubble
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic scrub_intake_force,
     input logic output_intake_release,
     output slot_t intake_fabric_slot_s1,
     output lookup_key_t intake_route_key_s4,
@@ -54,7 +58,9 @@ module uaru_key_intake
   logic forced_next;
 
   assign init_done_next = init_done_q || fabric_intake_init_done;
-  assign forced_next = init_done_q && (phase_q == PhaseBeforeBubble) && pending_q;
+  // A starving scrub access takes the next slot, whatever the phase
+  assign forced_next = init_done_q && (((phase_q == PhaseBeforeBubble) && pending_q) ||
+      scrub_intake_force);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) init_done_q <= 1'b0;

@@ -80,6 +80,12 @@ module uaru_top
   maint_req_t  host_fabric_req;
   logic        route_fabric_req_valid;
   maint_req_t  route_fabric_req;
+  logic        inject_fabric_req_valid;
+  maint_req_t  inject_fabric_req;
+  logic        scrub_fabric_req_valid;
+  maint_req_t  scrub_fabric_req;
+  logic        scrub_intake_request;
+  logic        scrub_intake_force;
 
   maint_done_t route_fabric_done;
   maint_rsp_t  route_fabric_rsp;
@@ -146,8 +152,7 @@ module uaru_top
   cmd_status_e route_host_done_status;
 
   // REQUESTER PORTS
-  // Only the host executors and the route engine post today. The other
-  // requester ports stay idle.
+  // The ACL, statistics and repair requester ports stay idle today
   always_comb begin
     req_fabric_valid = '0;
     for (int unsigned index = 0; index < NumRequester; index++) begin
@@ -157,6 +162,10 @@ module uaru_top
     req_fabric_req[REQ_HOST]    = host_fabric_req;
     req_fabric_valid[REQ_ROUTE] = route_fabric_req_valid;
     req_fabric_req[REQ_ROUTE]   = route_fabric_req;
+    req_fabric_valid[REQ_INJECT] = inject_fabric_req_valid;
+    req_fabric_req[REQ_INJECT]   = inject_fabric_req;
+    req_fabric_valid[REQ_SCRUB]  = scrub_fabric_req_valid;
+    req_fabric_req[REQ_SCRUB]    = scrub_fabric_req;
   end
 
   // MEMORY COLLECTION
@@ -177,8 +186,12 @@ module uaru_top
   end
 
   // UNITS NOT YET CONNECTED
-  // The executors, the scrubber and the host, long-prefix and ACL status are
-  // still to be wired; their commands complete UNSUPPORTED in the parser.
+  // The ACL and statistics executors and the host, long-prefix and ACL status
+  // are still to be wired; their commands complete UNSUPPORTED in the parser.
+  logic        inject_host_done;
+  cmd_status_e inject_host_status;
+  logic [CplDataW-1:0] inject_host_data;
+
   always_comb begin
     exe_host_done = '0;
     exe_cpl_read_valid = '0;
@@ -188,26 +201,26 @@ module uaru_top
       exe_host_beats[index] = BeatCountW'(1);
       exe_cpl_read_data[index] = '0;
     end
+    exe_host_done[EXE_INJECT]   = inject_host_done;
+    exe_host_status[EXE_INJECT] = inject_host_status;
+    exe_host_data[EXE_INJECT]   = inject_host_data;
   end
 
   assign route_csr_host_routes = '0;
   assign route_csr_lp_routes = '0;
   assign route_csr_cuckoo_moves = '0;
   assign intake_csr_acl_version = '0;
-  assign scrub_csr_position = '0;
-  assign scrub_csr_passes = '0;
 
   logic unused_pending_units;
-  assign unused_pending_units = ^{host_exe_start, host_exe_cmd, csr_route_bucket_budget,
-                                  csr_scrub_enable, csr_scrub_interval, csr_scrub_timer};
+  assign unused_pending_units = ^{host_exe_start[EXE_ACL], host_exe_start[EXE_STATS],
+                                  csr_route_bucket_budget};
 
   assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
 
   // Ready of the idle requester ports is not needed
   logic unused_req_ready;
   assign unused_req_ready = ^{fabric_req_ready[REQ_ACL], fabric_req_ready[REQ_STATS],
-                              fabric_req_ready[REQ_INJECT], fabric_req_ready[REQ_REPAIR],
-                              fabric_req_ready[REQ_SCRUB]};
+                              fabric_req_ready[REQ_REPAIR]};
 
   // FABRIC
   uaru_fabric u_fabric (
@@ -252,6 +265,8 @@ module uaru_top
     .csr_intake_profile       (csr_intake_profile),
     .fabric_intake_init_done  (fabric_init_done),
     .maint_intake_pending     (maint_intake_pending),
+    .scrub_intake_request     (scrub_intake_request),
+    .scrub_intake_force       (scrub_intake_force),
     .output_intake_release    (output_intake_release),
     .intake_fabric_slot_s1    (intake_fabric_slot_s1),
     .intake_route_key_s4      (intake_route_key_s4),
@@ -380,6 +395,55 @@ module uaru_top
     .fabric_csr_irq_corrected     (fabric_csr_irq_corrected),
     .fabric_csr_irq_uncorrectable (fabric_csr_irq_uncorrectable),
     .fabric_csr_irq_overflow      (fabric_csr_irq_overflow)
+  );
+
+  // SCRUBBER AND ERROR INJECTION
+  // Only the trie, route result, next-hop and ECMP memories are built in this
+  // top, so the scrubber walks those ids alone.
+  localparam logic [63:0] ScrubMemories = 64'h0000_0000_0000_7FFF;
+
+  // Every requester port that can post, other than the scrubber's own
+  logic req_scrub_other_valid;
+
+  assign req_scrub_other_valid = host_fabric_req_valid | route_fabric_req_valid |
+      inject_fabric_req_valid;
+
+  uaru_scrub #(
+    .MemMask(ScrubMemories)
+  ) u_scrub (
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .csr_scrub_enable         (csr_scrub_enable),
+    .csr_scrub_interval       (csr_scrub_interval),
+    .csr_scrub_timer          (csr_scrub_timer),
+    .fabric_init_done         (fabric_init_done),
+    .host_scrub_cmd_busy      (host_intake_pending),
+    .fabric_intake_queue_busy (fabric_intake_queue_busy),
+    .req_scrub_other_valid    (req_scrub_other_valid),
+    .fabric_req_ready         (fabric_req_ready),
+    .scrub_fabric_req_valid   (scrub_fabric_req_valid),
+    .scrub_fabric_req         (scrub_fabric_req),
+    .fabric_req_perf          (fabric_req_perf),
+    .fabric_req_rsp           (fabric_req_rsp),
+    .scrub_intake_request     (scrub_intake_request),
+    .scrub_intake_force       (scrub_intake_force),
+    .scrub_csr_position       (scrub_csr_position),
+    .scrub_csr_passes         (scrub_csr_passes)
+  );
+
+  uaru_mem_inject u_mem_inject (
+    .clk                     (clk),
+    .rst_n                   (rst_sync_n),
+    .host_inject_start       (host_exe_start[EXE_INJECT]),
+    .host_inject_cmd         (host_exe_cmd),
+    .inject_host_done        (inject_host_done),
+    .inject_host_status      (inject_host_status),
+    .inject_host_data        (inject_host_data),
+    .inject_fabric_req_valid (inject_fabric_req_valid),
+    .inject_fabric_req       (inject_fabric_req),
+    .fabric_inject_req_ready (fabric_req_ready[REQ_INJECT]),
+    .fabric_req_perf         (fabric_req_perf),
+    .fabric_req_rsp          (fabric_req_rsp)
   );
 
   // ROUTE UPDATE ENGINE

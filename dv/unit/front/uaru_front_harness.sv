@@ -46,6 +46,8 @@ module uaru_front_harness
       .csr_intake_profile      (profile),
       .fabric_intake_init_done (fabric_intake_init_done),
       .maint_intake_pending    (maint_intake_pending),
+      .scrub_intake_request    (1'b0),
+      .scrub_intake_force      (1'b0),
       .output_intake_release   (output_intake_release),
       .intake_fabric_slot_s1   (intake_fabric_slot_s1),
       .intake_route_key_s4     (intake_route_key_s4),
