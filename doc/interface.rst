@@ -334,7 +334,7 @@ P[96 + 128n - 1 : 96 + 128(n - 1)].
    * - 0x42
      - MEM_INJECT
      - 1
-     - Not built yet, completes with UNSUPPORTED
+     - P[5:0] memory id, P[31:8] word address, P[41:32] bit_a, P[47] two_bits, P[57:48] bit_b
    * - 0x50
      - SYNC
      - 1
@@ -365,6 +365,7 @@ after it as a new header. Other BAD_COMMAND cases:
 - NH_WRITE, ECMP_GROUP, ECMP_MEMBER: an index at or above the table's depth, or a ``slot_count``
   above 4,096.
 - MEM_READ, MEM_WRITE: a memory id that names no built memory, or an address at or above its depth.
+- MEM_INJECT: see Scrubber and error injection.
 
 ROUTE_* commands for IPv4 /32 and IPv6 /65 to /128 complete with UNSUPPORTED, because the host table
 and the long-prefix table are not built yet. A command that is both malformed and unsupported
@@ -653,12 +654,37 @@ Registers
      - WO
      -
      - Any write removes the head entry
+   * - 0x070
+     - SCRUB_CONTROL
+     - RW
+     - 0
+     - [0] ENABLE: the scrubber walks the memories while set
+   * - 0x074
+     - SCRUB_INTERVAL
+     - RW
+     - 64
+     - [15:0] fewest cycles from one scrub read to the next
+   * - 0x078
+     - SCRUB_TIMER
+     - RW
+     - 0
+     - [15:0] cycles a scrub access may wait before it takes a key slot (0 never)
+   * - 0x07C
+     - SCRUB_POSITION
+     - RO
+     - 0
+     - [29:24] memory id and [23:0] address of the word being scrubbed or next to be read
    * - 0x080 + 4i
      - ALLOC_FREE[i]
      - RO
      -
      - Free words of allocator i (0 to 9 trie levels 2 to 11, 10 route results), delete reserve
        excluded
+   * - 0x0C0
+     - SCRUB_PASSES
+     - RO
+     - 0
+     - Completed scrub passes
    * - 0x100 + 4c
      - PROFILE[c]
      - RW
@@ -804,9 +830,88 @@ for the keys at or above the commit point.
 Scrubber and error injection
 ----------------------------
 
-The scrubber reads every word of every SECDED memory in turn and writes a corrected word back.
-It uses idle intake cycles only, unless ``SCRUB_TIMER`` is set. ``MEM_INJECT`` flips one or two
-bits of a stored codeword for tests and bring-up.
+The scrubber reads every word of every SECDED memory in turn and writes a corrected word back. It
+walks the memory ids in increasing order, skipping ids with no depth, and every address of each from
+0 up. After the last word of the highest id it starts again at address 0 of the lowest id and
+increments ``SCRUB_PASSES``. ``SCRUB_POSITION`` shows the word being scrubbed, or the next one
+between words. A reset returns the walk to its start.
+
+While ``SCRUB_CONTROL.ENABLE`` is set, the scrubber makes one maintenance read of the corrected word
+(not a raw read) and waits for it to be performed before it goes on. Reads start at least
+``SCRUB_INTERVAL`` cycles apart, and a value of 0 or 1 allows one read per word as fast as the
+reads complete. Clearing ENABLE stops the walk after the access in progress, and setting it again
+resumes at ``SCRUB_POSITION``.
+
+- A clean word is only read.
+- A word with a corrected error is written back with its corrected data and freshly encoded check
+  bits, as an ordered write to the same word.
+- An uncorrectable word is left alone. The read logs it like any other read.
+- Counter words are scrubbed by the same read, which the statistics unit turns into a zero increment
+  with a write-back. The long-prefix compare array is only read, and its own error handling reloads
+  a bad entry. The scrubber writes neither back.
+
+An error found by a scrub read is counted and logged like any other, with source 2 (scrubber).
+
+Bubbles and key slots
+~~~~~~~~~~~~~~~~~~~~~
+
+A scrub access is posted only while no command executes (``STATUS.CMD_BUSY`` clear), no other
+maintenance access waits, and no other requester posts in the same cycle. It is then performed by the
+first maintenance bubble that reaches its memory. Every intake cycle without a key is such a bubble,
+so the scrubber costs no key slot. While keys are offered in every cycle and no command runs, the
+scrubber makes no progress.
+
+A command that arrives while a scrub access waits is delayed by at most that one access, because
+the command's own bubbles perform it first.
+
+With ``SCRUB_TIMER`` = T nonzero, a scrub access that has waited T cycles since it was posted
+requests one forced bubble, which enters the pipeline T + 2 cycles after the post and takes a key
+slot like a command bubble (it is counted in ``BUBBLES``). That bubble performs the access, so each
+scrubbed word costs at most one key slot and waits at most T + 2 + L cycles.
+
+Pass time
+~~~~~~~~~
+
+A pass covers every word of every memory with depth, 746,368 words in the full-size build once every
+unit is built. With no keys offered and ``SCRUB_INTERVAL`` at or below 4, a word takes 4 cycles, so a
+pass takes about 3.0 million cycles (7.5 ms at 400 MHz). With a larger interval it takes that many
+cycles per word, about 47.8 million cycles (0.12 s) at the reset value of 64. With keys offered in
+every cycle and ``SCRUB_TIMER`` = 0 a pass never completes. With a timer T each word takes about
+T + 6 cycles plus the access stage of its memory (4 to 50), and one key slot, so a pass takes
+roughly 746,368 x (T + 40) cycles.
+
+Write-back and the drop rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write-back of a corrected word is posted only if no other requester posted any access since the
+scrub read was posted. Otherwise it is dropped, and the next pass finds the word again. A write-back
+that finds a command executing waits for the command to end and is dropped if the command posted
+anything. It is also dropped when ENABLE is clear. So a write-back never overwrites a word that a
+command or another unit wrote after the scrub read it.
+
+MEM_INJECT
+~~~~~~~~~~
+
+``MEM_INJECT`` flips bit ``bit_a`` of the stored codeword, and bit ``bit_b`` as well when
+``two_bits`` is set. Bit i below the memory's data width W is data bit i, and bit i from W on is
+stored check bit i - W, so the valid indexes are 0 to W + r (with r + 1 check bits as in Memories
+and SECDED). ``bit_b`` is ignored without ``two_bits``.
+
+- A table memory gets a raw read of the stored codeword and then a raw write of the codeword with
+  the bits flipped, both ordered. The write is the command's visible write, so its commit point
+  divides the keys that see the old word from those that see the flipped one. The read is logged if
+  the stored word already holds an error.
+- A counter memory gets one access with ``flip`` set, which the statistics unit applies in its
+  read-modify-write pipeline, so no increment between a read and a write is lost.
+
+No other write can come between the inject's read and its write. Commands execute one at a time,
+the scrubber posts nothing while a command executes, and a scrub write-back whose read came before
+the inject's read is either posted before the inject's read or dropped. An inject therefore never
+undoes a newer write, and it never needs to be retried.
+
+The completion has status OK, data 0 and one beat. BAD_COMMAND, with nothing changed, is returned for
+a memory id with no depth, an address at or above the memory's depth, a ``bit_a`` above W + r, or
+with ``two_bits`` set a ``bit_b`` above W + r or equal to ``bit_a``.
 
 Behaviour of the units not built yet
 ------------------------------------

@@ -12,7 +12,7 @@ module uaru_mem_inject
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                       inject_host_done,
     output cmd_status_e                inject_host_status,
-    output logic        [CplDataW-1:0] inject_host_data,
+    output logic        [CplDataW-1:0] inject_host_data,  // always zero
     // maintenance bus
     output logic                       inject_fabric_req_valid,
     output maint_req_t                 inject_fabric_req,
@@ -26,7 +26,6 @@ module uaru_mem_inject
 
   localparam int unsigned NumMemId = 2 ** MemIdW;
   localparam int unsigned BitIndexW = 10;
-  localparam int unsigned SyndromeFieldW = 12;
 
   // ---------------------------------------------------------------------------
   // MEMORY TABLES
@@ -75,7 +74,6 @@ module uaru_mem_inject
   logic                            rsp_seen_q;
   logic          [ MaintDataW-1:0] read_data_q;
   logic          [MaintCheckW-1:0] read_check_q;
-  logic          [   CplDataW-1:0] read_word_q;
 
   logic                            perf_hit;
   logic                            rsp_hit;
@@ -189,22 +187,6 @@ module uaru_mem_inject
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_word_q <= '0;
-    end else if (state_q == INJECT_DECODE) begin
-      read_word_q <= '0;
-    end else if (rsp_hit && (state_q == INJECT_READ_WAIT)) begin
-      read_word_q <= {
-        2'b00,
-        fabric_req_rsp.err_uncorr,
-        fabric_req_rsp.err_corr,
-        fabric_req_rsp.syndrome[SyndromeFieldW-1:0],
-        fabric_req_rsp.rcheck
-      };
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // REQUEST
   // ---------------------------------------------------------------------------
@@ -230,6 +212,6 @@ module uaru_mem_inject
   // ---------------------------------------------------------------------------
   assign inject_host_done = (state_q == INJECT_DONE);
   assign inject_host_status = bad_q ? ST_BAD_COMMAND : ST_OK;
-  assign inject_host_data = read_word_q;
+  assign inject_host_data = '0;
 
 endmodule

@@ -350,6 +350,14 @@ def mem_write(mem, addr, data, check=0, encode=True, tag=0):
     )
 
 
+def mem_inject(mem, addr, bit_a, bit_b=None, tag=0):
+    """MEM_INJECT of one bit, or of two when bit_b is given."""
+    two = bit_b is not None
+    payload = (mem & 0x3F) | ((addr & 0xFFFFFF) << 8) | ((bit_a & 0x3FF) << 32)
+    payload |= (int(two) << 47) | (((bit_b or 0) & 0x3FF) << 48)
+    return Command(OP_MEM_INJECT, tag, payload, info=dict(mem=mem, addr=addr, bit_a=bit_a, bit_b=bit_b))
+
+
 def sync(tag=0):
     """SYNC barrier."""
     return Command(OP_SYNC, tag)

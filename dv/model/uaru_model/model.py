@@ -28,6 +28,7 @@ from .consts import (
     NUM_BUILT_MEMS,
     OP_ECMP_GROUP,
     OP_ECMP_MEMBER,
+    OP_MEM_INJECT,
     OP_MEM_READ,
     OP_MEM_WRITE,
     OP_NH_WRITE,
@@ -57,7 +58,8 @@ from .consts import (
     mem_depth,
 )
 
-WRITING_OPCODES = (OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD, OP_NH_WRITE, OP_ECMP_GROUP, OP_ECMP_MEMBER, OP_MEM_WRITE)
+WRITING_OPCODES = (OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD, OP_NH_WRITE, OP_ECMP_GROUP, OP_ECMP_MEMBER, OP_MEM_WRITE,
+                   OP_MEM_INJECT)
 WORD_MEMS = (MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER)
 
 
@@ -134,6 +136,20 @@ class TableState:
         elif kind == "word":
             _, mem, addr, data, check = operation
             self.words[(mem, addr)] = (data, check)
+        elif kind == "flip":
+            # A word the model never saw written holds a clean codeword, so the flip alone
+            # decides the error class and the syndrome of a route-engine word.
+            _, mem, addr, data_mask, check_mask = operation
+            data, check = self.word(mem, addr)
+            self.words[(mem, addr)] = (data ^ data_mask, check ^ check_mask)
+
+    def scrub(self, mem, addr):
+        """The scrubber wrote the corrected codeword of a single-bit error back."""
+        data, check = self.word(mem, addr)
+        width = mem_data_bits(mem)
+        corrected, _, _, uncorrectable = secded.decode(data, check, width)
+        assert not uncorrectable, f"memory {mem} word {addr} is uncorrectable and never scrubbed"
+        self.words[(mem, addr)] = (corrected, secded.encode(corrected, width))
 
 
 @dataclass
@@ -271,6 +287,28 @@ class UaruModel:
             else:
                 check = bits(payload, 47, 32) & ((1 << secded.check_bits(width)) - 1)
             return ST_OK, ("word", mem, addr, data, check), True
+
+        # MEM_INJECT: bit i below the width is data bit i, from it on check bit i - width
+        if cmd.opcode == OP_MEM_INJECT:
+            mem = bits(payload, 5, 0)
+            addr = bits(payload, 31, 8)
+            bit_a = bits(payload, 41, 32)
+            two_bits = bits(payload, 47, 47)
+            bit_b = bits(payload, 57, 48)
+            if mem >= NUM_BUILT_MEMS or addr >= mem_depth(self.size, mem):
+                return ST_BAD_COMMAND, None, False
+            width = mem_data_bits(mem)
+            code = width + secded.check_bits(width)
+            if bit_a >= code or (two_bits and (bit_b >= code or bit_b == bit_a)):
+                return ST_BAD_COMMAND, None, False
+            data_mask = 0
+            check_mask = 0
+            for bit in [bit_a] + ([bit_b] if two_bits else []):
+                if bit < width:
+                    data_mask |= 1 << bit
+                else:
+                    check_mask |= 1 << (bit - width)
+            return ST_OK, ("flip", mem, addr, data_mask, check_mask), True
 
         if cmd.opcode == OP_SYNC:
             return ST_OK, None, False

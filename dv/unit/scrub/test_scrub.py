@@ -489,7 +489,6 @@ async def inject_bit_positions(dut):
             two = False
         word = bench.word(mem, addr)
         before = (word.stored, word.check)
-        decoded = word.read()
         first = len(bench.posts)
         _, status, data = await inject(bench, inject_payload(mem, addr, bits[0],
                                                              bits[1] if two else 0, int(two)))
@@ -511,8 +510,7 @@ async def inject_bit_positions(dut):
             assert (write["mem"], write["addr"]) == (mem, addr)
             assert write["wdata"] == before[0] ^ data_mask
             assert write["wcheck"] == before[1] ^ check_mask
-            _, syndrome, corr, uncorr = decoded
-            assert data == (uncorr << 29) | (corr << 28) | ((syndrome & 0xFFF) << 16) | before[1]
+            assert data == 0
             # the stored word now decodes as one or two errors more
             assert word.stored == before[0] ^ data_mask and word.check == before[1] ^ check_mask
 

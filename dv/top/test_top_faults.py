@@ -1,0 +1,17 @@
+import pytest
+
+from runner import run_top
+
+FAULT_CASES = [
+    "faults_scrub_line_rate",
+    "faults_scrub_repairs",
+    "faults_inject_single",
+    "faults_inject_double",
+    "faults_reset_mid_scrub",
+    "faults_reset_mid_inject",
+]
+
+
+@pytest.mark.parametrize("case", FAULT_CASES)
+def test_faults(case):
+    run_top("small", "cocotb_top_faults", case)
