@@ -59,6 +59,23 @@
 #define UARU_IRQ_ERRLOG_OVERFLOW (1u << 2)
 #define UARU_IRQ_BAD_COMMAND (1u << 3)
 
+/* SCRUBBER */
+#define UARU_CSR_SCRUB_CONTROL 0x070u
+#define UARU_CSR_SCRUB_INTERVAL 0x074u
+#define UARU_CSR_SCRUB_TIMER 0x078u
+#define UARU_CSR_SCRUB_POSITION 0x07Cu
+#define UARU_CSR_SCRUB_PASSES 0x0C0u
+#define UARU_SCRUB_CONTROL_ENABLE (1u << 0)
+#define UARU_SCRUB_INTERVAL_RESET 64u
+#define UARU_SCRUB_POSITION_MEM(v) (((v) >> 24) & 0x3Fu)
+#define UARU_SCRUB_POSITION_ADDR(v) ((v) & 0xFFFFFFu)
+
+/* MEM_INJECT payload: bit i below the data width is data bit i, from it on check bit i - width */
+#define UARU_INJECT_PAYLOAD(mem, addr, bit_a, two_bits, bit_b)                                  \
+  ((uint64_t)((mem) & 0x3Fu) | ((uint64_t)((addr) & 0xFFFFFFu) << 8) |                        \
+   ((uint64_t)((bit_a) & 0x3FFu) << 32) | ((uint64_t)((two_bits) & 1u) << 47) |              \
+   ((uint64_t)((bit_b) & 0x3FFu) << 48))
+
 #define UARU_ERRLOG_STATUS_UNCORR_COUNT(v) ((v) & 0xFFu)
 #define UARU_ERRLOG_STATUS_CORR_COUNT(v) (((v) >> 8) & 0xFFu)
 #define UARU_ERRLOG_STATUS_UNCORR_OVERFLOW (1u << 16)
