@@ -335,7 +335,8 @@ async def write_back_corrected_only(dut):
 
 @cocotb.test()
 async def drop_rule(dut):
-    """A write-back is dropped when another requester posted after the read."""
+    """A write-back is dropped when another requester posted after the read, also while it
+    waits for a command to end; without such a post it goes out once the command ends."""
     rng = random.Random(4)
     bench = await start(dut, rng, delay=6)
     corrected = set()
@@ -347,28 +348,45 @@ async def drop_rule(dut):
             word.flip(rng.randrange(word.width))
             corrected.add((mem, addr))
     raced = set()
+    waited = set()
+    plan = {}  # cycle -> list of actions
     reads_seen = 0
     while int(dut.scrub_csr_passes.value) < 1:
+        for action in plan.pop(bench.cycle, []):
+            if action == "post":
+                bench.other_post_next = True
+            else:
+                bench.cmd_busy = int(action == "busy")
         await bench.step()
         reads = bench.scrub_posts(write=0)
         if len(reads) > reads_seen:
             reads_seen = len(reads)
             cycle, req = reads[-1]
             key = (req["mem"], req["addr"])
-            if key in corrected and rng.random() < 0.5 and cycle == bench.cycle - 1:
-                # another requester posts while the read waits, a command or a repair
+            if key not in corrected:
+                continue
+            choice = rng.random()
+            now = bench.cycle
+            if choice < 0.3:
+                # another requester posts while the read waits
                 raced.add(key)
-                bench.other_post_next = True
-                if rng.random() < 0.5:
-                    await bench.step()
-                    bench.cmd_busy = 1
-                    await bench.run(rng.randrange(1, 12))
-                    bench.cmd_busy = 0
-    await bench.run(10)
+                plan.setdefault(now, []).append("post")
+            elif choice < 0.5:
+                # a command runs past the read and posts while the write-back waits
+                raced.add(key)
+                plan.setdefault(now, []).append("busy")
+                plan.setdefault(now + 9, []).append("post")
+                plan.setdefault(now + 14, []).append("idle")
+            elif choice < 0.7:
+                # a command that posts nothing holds the write-back back
+                waited.add(key)
+                plan.setdefault(now, []).append("busy")
+                plan.setdefault(now + 14, []).append("idle")
+    await bench.run(30)
     writes = {(req["mem"], req["addr"]) for _, req in bench.scrub_posts(write=1)}
-    assert raced and writes == corrected - raced, (sorted(raced), sorted(writes))
+    assert raced and waited and writes == corrected - raced, (sorted(raced), sorted(writes))
 
-    # every write-back had no other post between its read and itself
+    # every write-back had no other post between its read and itself, and none while busy
     posts = bench.posts
     for index, (cycle, requester, req) in enumerate(posts):
         if requester == REQ_SCRUB and req["write"]:
