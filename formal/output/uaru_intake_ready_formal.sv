@@ -11,6 +11,7 @@ module uaru_intake_ready_formal
     input profile_t csr_intake_profile[NumProfile],
     input logic fabric_intake_init_done,
     input logic maint_intake_pending,
+    input logic scrub_intake_force,
     input logic output_intake_release,
     input logic other_tvalid,
     input logic [KeyAxisW-1:0] other_tdata,
@@ -18,6 +19,7 @@ module uaru_intake_ready_formal
     input profile_t other_profile[NumProfile],
     input logic other_init_done,
     input logic other_pending,
+    input logic other_force,
     input logic other_release
 );
 
@@ -62,7 +64,7 @@ module uaru_intake_ready_formal
       .fabric_intake_init_done (fabric_intake_init_done),
       .maint_intake_pending    (maint_intake_pending),
       .scrub_intake_request    (1'b0),
-      .scrub_intake_force      (1'b0),
+      .scrub_intake_force      (scrub_intake_force),
       .output_intake_release   (output_intake_release),
       .intake_fabric_slot_s1   (),
       .intake_route_key_s4     (),
@@ -81,7 +83,7 @@ module uaru_intake_ready_formal
       .fabric_intake_init_done ((probe || probed_q) ? other_init_done : fabric_intake_init_done),
       .maint_intake_pending    ((probe || probed_q) ? other_pending : maint_intake_pending),
       .scrub_intake_request    (1'b0),
-      .scrub_intake_force      (1'b0),
+      .scrub_intake_force      ((probe || probed_q) ? other_force : scrub_intake_force),
       .output_intake_release   ((probe || probed_q) ? other_release : output_intake_release),
       .intake_fabric_slot_s1   (),
       .intake_route_key_s4     (),
