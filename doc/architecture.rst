@@ -365,6 +365,37 @@ hop. Every error is counted and logged with its memory id, address and syndrome,
 that reads an uncorrectable word aborts before its commit and never writes the failed data back under
 a fresh codeword.
 
+Scrubber and error injection
+----------------------------
+
+The scrubber (``uaru_scrub``) and the MEM_INJECT executor (``uaru_mem_inject``) are two more
+requesters on the maintenance queue, REQ_SCRUB at the lowest priority and REQ_INJECT. The scrubber
+keeps its position as a memory id and an address, and constant tables indexed by memory id give the
+last address and the next walked id, so the walk needs no search.
+
+We post a scrub access only when the sequencer is idle, the queue is empty and no other requester
+offers in that cycle. The offer is then granted at once, so a scrub access is never queued behind
+another one, and a later command can only queue behind it. The scrubber holds one access at a time
+and waits for its performed report, and for the read response except on counter memories, whose
+read the statistics unit answers in its own pipeline. A response is matched on memory and address,
+so a late response for an earlier word is ignored.
+
+A waiting scrub access must not make the intake insert phase-7 bubbles, or it would take key slots
+(DR-07). The arbiter therefore counts the scrub accesses in its head and queue, and
+``fabric_intake_queue_busy`` is set only while the queue holds something else. The scrubber drives
+``scrub_intake_request`` while its access waits and pulses ``scrub_intake_force`` once per access
+when ``SCRUB_TIMER`` runs out. The intake already sends every idle cycle as a bubble, so it uses
+only the force, which it treats like a phase-7 bubble in the next cycle.
+
+The write-back of a corrected word is dropped if any other requester posted after the scrub read,
+which the scrubber sees on the ready vector of the arbiter. MEM_INJECT relies on this: its raw read
+and raw write are posted while the command executes, when the scrubber posts nothing, so no write
+from anyone can fall between them. The bound checker on the arbiter asserts both orders, and the
+checker on the scrubber asserts that every offer is taken in its own cycle.
+
+The top level of this build lists the built memories in ``ScrubMemories`` and the requesters whose
+offers hold the scrubber back in ``req_scrub_other_valid``. Both must grow as the other units land.
+
 Rules for the units not built yet
 ---------------------------------
 
