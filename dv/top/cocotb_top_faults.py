@@ -15,7 +15,7 @@ from review_support import (
     read_word,
     write_word,
 )
-from uaru_model import ecmp_group, ecmp_member, mem_inject, route_del, secded
+from uaru_model import ecmp_group, ecmp_member, mem_inject, nh_write, route_del, secded
 from uaru_model.consts import (
     CSR_BUBBLES,
     CSR_CONTROL,
@@ -384,6 +384,56 @@ async def faults_inject_double(dut):
     traffic = table.traffic(env)
     await env.clocks(400)
     await traffic.stop()
+    await check_counters(env)
+    env.finish()
+
+
+# DR-12: MEM_INJECT AMONG OTHER WRITES
+@cocotb.test()
+async def faults_inject_burst(dut):
+    """Injects into next-hop words between rewrites of the same words and route changes, with
+    keys flowing and the scrubber on: every result and every final codeword matches the model,
+    so no inject reverted a newer write."""
+    env, table = await setup(dut, seed=607)
+    await scrub_on(env, interval=1)
+    targets = [table.route6.index] + [40 + n for n in range(SLOT_COUNT)]
+    extra = [Route(VRF, FAMILY_IPV4, 24, ipv4(10, 41, n, 0), KIND_NEXT_HOP, 1 + n) for n in range(16)]
+    present = set()
+    commands = []
+    for number in range(160):
+        choice = env.rng.random()
+        target = env.rng.choice(targets)
+        if choice < 0.4:
+            # two bits at a time leave every word clean or uncorrectable, so the scrubber,
+            # which runs throughout, never writes a target back behind the model
+            bits = env.rng.sample(range(code_bits(MEM_NEXT_HOP)), 2)
+            commands.append(mem_inject(MEM_NEXT_HOP, target, *bits, tag=0xB00 + number))
+        elif choice < 0.7:
+            commands.append(nh_write(target, random_next_hop(env.rng), tag=0xB00 + number))
+        else:
+            route = env.rng.choice(extra)
+            if route.ident() in present:
+                present.discard(route.ident())
+                commands.append(route_del(route.vrf, route.family, route.length, route.prefix, tag=0xB00 + number))
+            else:
+                present.add(route.ident())
+                commands.append(route.add(tag=0xB00 + number))
+    regions = table.regions + [(VRF, FAMILY_IPV4, ipv4(10, 41, 0, 0), 20)]
+    traffic = table.traffic(env, regions)
+    await env.clocks(100)
+    records = await env.run_commands(commands)
+    await traffic.stop()
+    statuses = [record.completion.status for record in records]
+    assert statuses.count(ST_OK) == len(records), "a command of the burst did not complete OK"
+    assert await env.csr_write(CSR_SCRUB_CONTROL, 0) == 0
+    await env.clocks(200)
+
+    for number, target in enumerate(targets):
+        data, check = env.model.head.word(MEM_NEXT_HOP, target)
+        assert not secded.decode(data, check, mem_data_bits(MEM_NEXT_HOP))[2]
+        word = await read_word(env, MEM_NEXT_HOP, target, tag=0xC00 + number)
+        assert (word.data, word.check) == (data, check), f"next hop {target} differs from the model"
+    env.log.info("inject burst: %s", env.sb.summary())
     await check_counters(env)
     env.finish()
 

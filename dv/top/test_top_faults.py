@@ -7,6 +7,7 @@ FAULT_CASES = [
     "faults_scrub_repairs",
     "faults_inject_single",
     "faults_inject_double",
+    "faults_inject_burst",
     "faults_reset_mid_scrub",
     "faults_reset_mid_inject",
 ]
