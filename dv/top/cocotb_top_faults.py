@@ -21,7 +21,7 @@ from uaru_model.consts import (
     CSR_CONTROL,
     CSR_ECC_CORRECTED,
     CSR_ECC_UNCORRECTABLE,
-    CSR_ERRLOG_STATUS,
+    CSR_ERRLOG_POP,
     CSR_SCRUB_CONTROL,
     CSR_SCRUB_INTERVAL,
     CSR_SCRUB_PASSES,
@@ -156,8 +156,6 @@ async def wait_passes(env, passes, limit):
 
 async def corrected_log(env, limit=32):
     """Every corrected log entry, popped in order."""
-    from uaru_model.consts import CSR_ERRLOG_POP
-
     entries = []
     for _ in range(limit):
         status, head = await errlog_head(env)

@@ -57,12 +57,11 @@ def inject_payload(mem, addr, bit_a, bit_b=0, two_bits=0):
 class Word:
     """A stored word: its true data, and the stored codeword that may carry errors."""
 
-    def __init__(self, width, data, rng=None):
+    def __init__(self, width, data):
         self.width = width
         self.data = data
         self.check = secded.encode(data, width)
         self.stored = data
-        self.rng = rng
 
     def flip(self, bit):
         if bit < self.width:
