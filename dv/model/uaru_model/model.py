@@ -235,6 +235,14 @@ class TableState:
             table = operation[1]
             self.acl_active[table] = self.acl_active.get(table, 0) ^ 1
 
+    def scrub(self, mem, addr):
+        """The scrubber wrote the corrected codeword of a single-bit error back."""
+        data, check = self.word(mem, addr)
+        width = mem_data_bits(mem)
+        corrected, _, _, uncorrectable = secded.decode(data, check, width)
+        assert not uncorrectable, f"memory {mem} word {addr} is uncorrectable and never scrubbed"
+        self.words[(mem, addr)] = (corrected, secded.encode(corrected, width))
+
 
 @dataclass
 class CommitEntry:
