@@ -20,7 +20,6 @@ from .codec import (
     ecmp_member,
     flow_hash,
     malformed,
-    mem_inject,
     mem_read,
     mem_write,
     next_hop_entry,
