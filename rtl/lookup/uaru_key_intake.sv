@@ -13,9 +13,21 @@ module uaru_key_intake
     input profile_t csr_intake_profile[NumProfile],
     input logic fabric_intake_init_done,
     input logic maint_intake_pending,
+    // Idle cycles are bubbles already, so a waiting scrub access needs nothing more
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic scrub_intake_request,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic scrub_intake_force,
     input logic output_intake_release,
+    // Only the ACL switch is performed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input maint_head_t fabric_ram_head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output maint_done_t intake_fabric_done,
     output slot_t intake_fabric_slot_s1,
     output lookup_key_t intake_route_key_s4,
+    output acl_key_t intake_acl_key_s4,
+    output logic [AclTables-1:0] intake_csr_acl_version,
     output logic intake_csr_key_accepted,
     output logic intake_csr_bubble_forced
 );
@@ -23,6 +35,21 @@ module uaru_key_intake
   localparam int unsigned CreditW = $clog2(Latency + 2);
   localparam int unsigned PhaseW = 3;
   localparam logic [PhaseW-1:0] PhaseBeforeBubble = 3'd6;
+
+  typedef struct packed {
+    family_e               family;
+    logic                  enable;
+    logic [AclTableW-1:0]  table_id;
+    logic                  version;
+    logic [AddrW-1:0]      src_addr;
+    logic [AddrW-1:0]      dst_addr;
+    logic [PortW-1:0]      src_port;
+    logic [PortW-1:0]      dst_port;
+    logic [ProtoW-1:0]     proto;
+    logic [DscpW-1:0]      dscp;
+    logic [TcpFlagsW-1:0]  tcp_flags;
+    logic [PortClassW-1:0] port_class;
+  } acl_carry_t;
 
   typedef struct packed {
     logic [TagW-1:0]    tag;
@@ -33,7 +60,7 @@ module uaru_key_intake
     logic               route_enable;
   } carry_t;
 
-  // Reserved bits, DSCP and TCP flags are for the ACL lookup
+  // The reserved bits are never read
   /* verilator lint_off UNUSEDSIGNAL */
   key_t key_s0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -52,9 +79,10 @@ module uaru_key_intake
   logic pending_q;
   logic forced_q;
   logic forced_next;
+  logic scrub_force_q;
 
   assign init_done_next = init_done_q || fabric_intake_init_done;
-  assign forced_next = init_done_q && (phase_q == PhaseBeforeBubble) && pending_q;
+  assign forced_next = init_done_q && (phase_q == PhaseBeforeBubble) && (pending_q || scrub_force_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) init_done_q <= 1'b0;
@@ -74,6 +102,13 @@ module uaru_key_intake
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) forced_q <= 1'b0;
     else if (forced_next || forced_q) forced_q <= forced_next;
+  end
+
+  // A scrub force waits for the next phase 7. One arriving together with a
+  // forced bubble is served by that bubble.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_force_q <= 1'b0;
+    else if (scrub_intake_force || forced_next) scrub_force_q <= scrub_intake_force && !forced_next;
   end
 
   // ---------------------------------------------------------------------------
@@ -190,6 +225,8 @@ module uaru_key_intake
   logic [ProtoW-1:0] proto_s1;
   logic [PortW-1:0] src_port_s1;
   logic [PortW-1:0] dst_port_s1;
+  logic [DscpW-1:0] dscp_s1;
+  logic [TcpFlagsW-1:0] tcp_flags_s1;
 
   always_ff @(posedge clk) begin
     if (accept_s0) begin
@@ -203,16 +240,15 @@ module uaru_key_intake
       proto_s1 <= key_s0.proto;
       src_port_s1 <= key_s0.src_port;
       dst_port_s1 <= key_s0.dst_port;
+      dscp_s1 <= key_s0.dscp;
+      tcp_flags_s1 <= key_s0.tcp_flags;
     end
   end
 
   // ---------------------------------------------------------------------------
   // STAGE 1: PROFILE AND VRF
   // ---------------------------------------------------------------------------
-  // ACL fields of the profile are for the ACL lookup
-  /* verilator lint_off UNUSEDSIGNAL */
   profile_t profile_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
   carry_t carry_s1;
   carry_t carry_s2;
   carry_t carry_s3;
@@ -253,6 +289,88 @@ module uaru_key_intake
   end
 
   // ---------------------------------------------------------------------------
+  // STAGE 1: ACL VERSION SWITCH
+  // ---------------------------------------------------------------------------
+  // ACL_SWITCH is performed by the first eligible bubble at stage 1, under the
+  // same rule as a memory access. The cycle after its own done is masked,
+  // because the head stays up until the registered done pops it.
+  logic [AclTables-1:0] version_q;
+  logic [AclTableW-1:0] switch_table_s1;
+  logic switch_hit_s1;
+  maint_done_t switch_done_s1;
+
+  assign switch_table_s1 = fabric_ram_head.req.addr[AclTableW-1:0];
+  assign switch_hit_s1 = fabric_ram_head.valid && (fabric_ram_head.req.mem == MEM_ACL_VERSION) &&
+      slot_is_bubble(
+      intake_fabric_slot_s1
+  ) && seq_ge(
+      slot_s1.seq, fabric_ram_head.min_seq
+  ) && !intake_fabric_done.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) version_q <= '0;
+    else if (switch_hit_s1) version_q <= version_q ^ (AclTables'(1) << switch_table_s1);
+  end
+
+  always_comb begin
+    switch_done_s1 = '0;
+    if (switch_hit_s1) begin
+      switch_done_s1.valid   = 1'b1;
+      switch_done_s1.seq     = slot_s1.seq;
+      switch_done_s1.key_num = slot_s1.key_num;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) intake_fabric_done <= '0;
+    else if (switch_hit_s1 || intake_fabric_done.valid) intake_fabric_done <= switch_done_s1;
+  end
+
+  assign intake_csr_acl_version = version_q;
+
+  // ---------------------------------------------------------------------------
+  // STAGE 1: ACL KEY
+  // ---------------------------------------------------------------------------
+  // The upper bits of an IPv4 address are ignored, so they are cleared here and
+  // a cut above bit 31 reads zero.
+  localparam int unsigned Ipv6OnlyW = AddrW - Ipv4W;
+
+  acl_carry_t acl_carry_s1;
+  acl_carry_t acl_carry_s2;
+  acl_carry_t acl_carry_s3;
+  logic [Ipv6OnlyW-1:0] upper_mask_s1;
+
+  assign upper_mask_s1 = {Ipv6OnlyW{family_s1 == FAMILY_IPV6}};
+
+  always_comb begin
+    acl_carry_s1.family = family_s1;
+    if (family_s1 == FAMILY_IPV6) begin
+      acl_carry_s1.enable   = profile_s1.acl6_enable;
+      acl_carry_s1.table_id = profile_s1.acl6_table;
+    end else begin
+      acl_carry_s1.enable   = profile_s1.acl4_enable;
+      acl_carry_s1.table_id = profile_s1.acl4_table;
+    end
+    acl_carry_s1.version = version_q[acl_carry_s1.table_id];
+    acl_carry_s1.src_addr = {src_addr_s1[AddrW-1:Ipv4W] & upper_mask_s1, src_addr_s1[Ipv4W-1:0]};
+    acl_carry_s1.dst_addr = {dst_addr_s1[AddrW-1:Ipv4W] & upper_mask_s1, dst_addr_s1[Ipv4W-1:0]};
+    acl_carry_s1.src_port = src_port_s1;
+    acl_carry_s1.dst_port = dst_port_s1;
+    acl_carry_s1.proto = proto_s1;
+    acl_carry_s1.dscp = dscp_s1;
+    acl_carry_s1.tcp_flags = tcp_flags_s1;
+    acl_carry_s1.port_class = profile_s1.port_class;
+  end
+
+  always_ff @(posedge clk) begin
+    if (key_s1) acl_carry_s2 <= acl_carry_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) acl_carry_s3 <= acl_carry_s2;
+  end
+
+  // ---------------------------------------------------------------------------
   // STAGE 3: LOOKUP KEY
   // ---------------------------------------------------------------------------
   lookup_key_t key_s3;
@@ -276,6 +394,34 @@ module uaru_key_intake
   always_comb begin
     intake_route_key_s4 = key_s4;
     intake_route_key_s4.slot.valid = valid_s4;
+  end
+
+  acl_key_t acl_key_s3;
+  acl_key_t acl_key_s4;
+
+  always_comb begin
+    acl_key_s3.slot = slot_s3;
+    acl_key_s3.family = acl_carry_s3.family;
+    acl_key_s3.enable = acl_carry_s3.enable;
+    acl_key_s3.table_id = acl_carry_s3.table_id;
+    acl_key_s3.version = acl_carry_s3.version;
+    acl_key_s3.src_addr = acl_carry_s3.src_addr;
+    acl_key_s3.dst_addr = acl_carry_s3.dst_addr;
+    acl_key_s3.src_port = acl_carry_s3.src_port;
+    acl_key_s3.dst_port = acl_carry_s3.dst_port;
+    acl_key_s3.proto = acl_carry_s3.proto;
+    acl_key_s3.dscp = acl_carry_s3.dscp;
+    acl_key_s3.tcp_flags = acl_carry_s3.tcp_flags;
+    acl_key_s3.port_class = acl_carry_s3.port_class;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) acl_key_s4 <= acl_key_s3;
+  end
+
+  always_comb begin
+    intake_acl_key_s4 = acl_key_s4;
+    intake_acl_key_s4.slot.valid = valid_s4;
   end
 
 endmodule

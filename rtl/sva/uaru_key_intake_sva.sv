@@ -6,19 +6,28 @@ module uaru_key_intake_sva
 #(
     localparam int unsigned CreditW = $clog2(Latency + 2)
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      s_key_axis_tvalid,
-    input logic                      s_key_axis_tready,
-    input logic                      output_intake_release,
-    input slot_t                     intake_fabric_slot_s1,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_key_axis_tvalid,
+    input logic                        s_key_axis_tready,
+    input logic                        output_intake_release,
+    input slot_t                       intake_fabric_slot_s1,
     /* verilator lint_off UNUSEDSIGNAL */
-    input lookup_key_t               intake_route_key_s4,       // only its slot is checked
+    input lookup_key_t                 intake_route_key_s4,       // only its slot is checked
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      intake_csr_bubble_forced,
-    input logic                      init_done_q,
-    input logic                      forced_q,
-    input logic        [CreditW-1:0] credit_count_q
+    input logic                        intake_csr_bubble_forced,
+    input logic                        init_done_q,
+    input logic                        forced_q,
+    input logic        [  CreditW-1:0] credit_count_q,
+    input logic                        scrub_intake_request,
+    input logic                        scrub_intake_force,
+    input logic                        scrub_force_q,
+    input logic                        switch_hit_s1,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input maint_head_t                 fabric_ram_head,           // only mem is checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    input maint_done_t                 intake_fabric_done,
+    input logic        [AclTables-1:0] intake_csr_acl_version
 );
 
   default clocking cb @(posedge clk);
@@ -66,6 +75,35 @@ module uaru_key_intake_sva
   ) + BubbleSeqW'(!$past(
       intake_fabric_slot_s1.key
   )));
+
+  // SCRUB BUBBLES
+  a_scrub_idle_is_bubble :
+  assert property (init_done_q && scrub_intake_request && !s_key_axis_tvalid |=>
+      intake_fabric_slot_s1.valid && !intake_fabric_slot_s1.key);
+  a_scrub_force_held :
+  assert property (scrub_intake_force && !forced_q && init_done_q |=> scrub_force_q || forced_q);
+  a_scrub_force_forces :
+  assert property (scrub_force_q && init_done_q |-> ##[0:8] forced_q);
+
+  // ACL VERSION SWITCH
+  a_switch_on_bubble :
+  assert property (switch_hit_s1 |-> intake_fabric_slot_s1.valid && !intake_fabric_slot_s1.key &&
+      fabric_ram_head.valid && fabric_ram_head.req.mem == MEM_ACL_VERSION);
+  a_switch_done_next :
+  assert property (switch_hit_s1 |=> intake_fabric_done.valid && intake_fabric_done.seq == $past(
+      intake_fabric_slot_s1.seq
+  ) && intake_fabric_done.key_num == $past(
+      intake_fabric_slot_s1.key_num
+  ));
+  a_switch_once :
+  assert property (intake_fabric_done.valid |-> !switch_hit_s1);
+  a_switch_flips_one :
+  assert property (intake_fabric_done.valid |-> $countones(
+      intake_csr_acl_version ^ $past(intake_csr_acl_version)
+  ) == 1);
+  a_version_steady :
+  assert property (!intake_fabric_done.valid |-> $stable(intake_csr_acl_version));
+
   a_slot_reaches_s4 :
   assert property (intake_route_key_s4.slot.valid |-> intake_route_key_s4.slot == $past(
       intake_fabric_slot_s1, 3
@@ -84,5 +122,12 @@ bind uaru_key_intake uaru_key_intake_sva u_key_intake_sva (
     .intake_csr_bubble_forced(intake_csr_bubble_forced),
     .init_done_q             (init_done_q),
     .forced_q                (forced_q),
-    .credit_count_q          (credit_count_q)
+    .credit_count_q          (credit_count_q),
+    .scrub_intake_request    (scrub_intake_request),
+    .scrub_intake_force      (scrub_intake_force),
+    .scrub_force_q           (scrub_force_q),
+    .switch_hit_s1           (switch_hit_s1),
+    .fabric_ram_head         (fabric_ram_head),
+    .intake_fabric_done      (intake_fabric_done),
+    .intake_csr_acl_version  (intake_csr_acl_version)
 );

@@ -139,6 +139,21 @@ module uaru_top
   logic        [               31:0] scrub_csr_position;
   logic        [               31:0] scrub_csr_passes;
 
+  // ACL WALK AND COMMANDS
+  logic          scrub_intake_request;
+  logic          scrub_intake_force;
+  maint_done_t   intake_fabric_done;
+  acl_key_t      intake_acl_key_s4;
+  acl_walk_out_t walk_leaf_req_s31;
+  maint_done_t   walk_fabric_done;
+  maint_rsp_t    walk_fabric_rsp;
+  ecc_event_t    walk_fabric_ecc      [AclWalkEccPorts];
+  logic          acl_fabric_req_valid;
+  maint_req_t    acl_fabric_req;
+  logic          acl_host_done;
+  cmd_status_e   acl_host_status;
+  logic [CplDataW-1:0] acl_host_data;
+
   logic        host_route_cmd_valid;
   cmd_t        host_route_cmd;
   logic        route_host_cmd_ready;
@@ -157,12 +172,15 @@ module uaru_top
     req_fabric_req[REQ_HOST]    = host_fabric_req;
     req_fabric_valid[REQ_ROUTE] = route_fabric_req_valid;
     req_fabric_req[REQ_ROUTE]   = route_fabric_req;
+    req_fabric_valid[REQ_ACL]   = acl_fabric_req_valid;
+    req_fabric_req[REQ_ACL]     = acl_fabric_req;
   end
 
   // MEMORY COLLECTION
   // Every memory drives zero when it has nothing to report, so an OR merges them.
-  assign ram_fabric_done = route_fabric_done | nexthop_fabric_done;
-  assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp;
+  assign ram_fabric_done = route_fabric_done | nexthop_fabric_done | intake_fabric_done |
+      walk_fabric_done;
+  assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp | walk_fabric_rsp;
 
   always_comb begin
     for (int unsigned index = 0; index < NumEccPort; index++) begin
@@ -173,6 +191,9 @@ module uaru_top
     end
     for (int unsigned index = 0; index < NexthopEccPorts; index++) begin
       ram_fabric_ecc[EccBaseNexthop+index] = nexthop_fabric_ecc[index];
+    end
+    for (int unsigned index = 0; index < AclWalkEccPorts; index++) begin
+      ram_fabric_ecc[EccBaseAclWalk+index] = walk_fabric_ecc[index];
     end
   end
 
@@ -188,12 +209,14 @@ module uaru_top
       exe_host_beats[index] = BeatCountW'(1);
       exe_cpl_read_data[index] = '0;
     end
+    exe_host_done[EXE_ACL]   = acl_host_done;
+    exe_host_status[EXE_ACL] = acl_host_status;
+    exe_host_data[EXE_ACL]   = acl_host_data;
   end
 
   assign route_csr_host_routes = '0;
   assign route_csr_lp_routes = '0;
   assign route_csr_cuckoo_moves = '0;
-  assign intake_csr_acl_version = '0;
   assign scrub_csr_position = '0;
   assign scrub_csr_passes = '0;
 
@@ -205,7 +228,7 @@ module uaru_top
 
   // Ready of the idle requester ports is not needed
   logic unused_req_ready;
-  assign unused_req_ready = ^{fabric_req_ready[REQ_ACL], fabric_req_ready[REQ_STATS],
+  assign unused_req_ready = ^{fabric_req_ready[REQ_STATS],
                               fabric_req_ready[REQ_INJECT], fabric_req_ready[REQ_REPAIR],
                               fabric_req_ready[REQ_SCRUB]};
 
@@ -252,11 +275,53 @@ module uaru_top
     .csr_intake_profile       (csr_intake_profile),
     .fabric_intake_init_done  (fabric_init_done),
     .maint_intake_pending     (maint_intake_pending),
+    .scrub_intake_request     (scrub_intake_request),
+    .scrub_intake_force       (scrub_intake_force),
     .output_intake_release    (output_intake_release),
+    .fabric_ram_head          (fabric_ram_head),
+    .intake_fabric_done       (intake_fabric_done),
     .intake_fabric_slot_s1    (intake_fabric_slot_s1),
     .intake_route_key_s4      (intake_route_key_s4),
+    .intake_acl_key_s4        (intake_acl_key_s4),
+    .intake_csr_acl_version   (intake_csr_acl_version),
     .intake_csr_key_accepted  (intake_csr_key_accepted),
     .intake_csr_bubble_forced (intake_csr_bubble_forced)
+  );
+
+  // ACL WALK AND COMMANDS
+  // The scrubber's bubble requests stay low until the scrubber is connected,
+  // and the leaf request waits for the leaf matcher.
+  assign scrub_intake_request = 1'b0;
+  assign scrub_intake_force   = 1'b0;
+
+  logic unused_walk_leaf_req;
+  assign unused_walk_leaf_req = ^walk_leaf_req_s31;
+
+  uaru_acl_walk u_acl_walk (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .intake_acl_key_s4 (intake_acl_key_s4),
+    .fabric_ram_head   (fabric_ram_head),
+    .fabric_ram_init   (fabric_ram_init),
+    .walk_fabric_done  (walk_fabric_done),
+    .walk_fabric_rsp   (walk_fabric_rsp),
+    .walk_fabric_ecc   (walk_fabric_ecc),
+    .walk_leaf_req_s31 (walk_leaf_req_s31)
+  );
+
+  uaru_acl_cmd u_acl_cmd (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .host_acl_start       (host_exe_start[EXE_ACL]),
+    .host_acl_cmd         (host_exe_cmd),
+    .acl_host_done        (acl_host_done),
+    .acl_host_status      (acl_host_status),
+    .acl_host_data        (acl_host_data),
+    .acl_fabric_req_valid (acl_fabric_req_valid),
+    .acl_fabric_req       (acl_fabric_req),
+    .fabric_acl_req_ready (fabric_req_ready[REQ_ACL]),
+    .fabric_req_perf      (fabric_req_perf),
+    .intake_acl_version   (intake_csr_acl_version)
   );
 
   // ROUTE LOOKUP

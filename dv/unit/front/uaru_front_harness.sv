@@ -26,6 +26,9 @@ module uaru_front_harness
 
   profile_t profile[NumProfile];
   lookup_key_t intake_route_key_s4;
+  acl_key_t intake_acl_key_s4;
+  maint_done_t intake_fabric_done;
+  logic [AclTables-1:0] intake_csr_acl_version;
   lookup_key_t delay_q[DelayDepth];
   logic output_intake_release;
   logic output_csr_result_sent;
@@ -46,9 +49,15 @@ module uaru_front_harness
       .csr_intake_profile      (profile),
       .fabric_intake_init_done (fabric_intake_init_done),
       .maint_intake_pending    (maint_intake_pending),
+      .scrub_intake_request    (1'b0),
+      .scrub_intake_force      (1'b0),
       .output_intake_release   (output_intake_release),
+      .fabric_ram_head         ('0),
+      .intake_fabric_done      (intake_fabric_done),
       .intake_fabric_slot_s1   (intake_fabric_slot_s1),
       .intake_route_key_s4     (intake_route_key_s4),
+      .intake_acl_key_s4       (intake_acl_key_s4),
+      .intake_csr_acl_version  (intake_csr_acl_version),
       .intake_csr_key_accepted (intake_csr_key_accepted),
       .intake_csr_bubble_forced(intake_csr_bubble_forced)
   );

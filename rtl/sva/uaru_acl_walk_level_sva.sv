@@ -1,0 +1,106 @@
+// Assertions for one ACL walker level.
+/* verilator lint_off SYNCASYNCNET */
+module uaru_acl_walk_level_sva
+  import uaru_pkg::*;
+  import uaru_acl_walk_pkg::*;
+#(
+    parameter int unsigned Level = 2
+) (
+    // A checker watches only some fields of the records it is given
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      clk,
+    input logic      rst_n,
+    input acl_walk_t parent_level_walk_s0,
+    input logic      level_ram_rd_en_s0,
+    input logic      ram_level_err_s2,
+    input acl_walk_t level_child_walk_s3
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Records leave exactly three cycles after they enter, counted from reset
+  logic [1:0] warm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= '0;
+    else if (warm != 2'd3) warm <= warm + 2'd1;
+  end
+
+  // BANK READ
+  a_read_needs_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_ram_rd_en_s0 |-> parent_level_walk_s0.key.slot.valid && parent_level_walk_s0.key.slot.key
+      && parent_level_walk_s0.read);
+
+  a_no_read_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    parent_level_walk_s0.key.slot.valid && parent_level_walk_s0.read |->
+      !parent_level_walk_s0.leaf && !parent_level_walk_s0.error);
+
+  // RECORD FLOW
+  a_valid_three :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 |-> level_child_walk_s3.key.slot.valid == $past(
+      parent_level_walk_s0.key.slot.valid, 3
+  ));
+
+  a_key_three :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 && level_child_walk_s3.key.slot.valid |-> level_child_walk_s3.key == $past(
+      parent_level_walk_s0.key, 3
+  ));
+
+  // WALK RULES
+  a_child_read_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 && level_child_walk_s3.key.slot.valid && level_child_walk_s3.read |-> $past(
+      level_ram_rd_en_s0, 3
+  ) && !$past(
+      ram_level_err_s2, 1
+  ));
+
+  a_last_level_no_child :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_child_walk_s3.key.slot.valid && Level == AclLevels |-> !level_child_walk_s3.read);
+
+  a_error_is_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 && level_child_walk_s3.key.slot.valid && $past(
+      parent_level_walk_s0.error, 3
+  ) |-> level_child_walk_s3.error);
+
+  a_leaf_is_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 && level_child_walk_s3.key.slot.valid && Level > 1 && $past(
+      parent_level_walk_s0.leaf, 3
+  ) |-> level_child_walk_s3.leaf && level_child_walk_s3.row == $past(
+      parent_level_walk_s0.row, 3
+  ) && level_child_walk_s3.slot_mask == $past(
+      parent_level_walk_s0.slot_mask, 3
+  ));
+
+  a_apply_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == 2'd3 && level_child_walk_s3.key.slot.valid && Level > 1 |->
+      level_child_walk_s3.apply == $past(
+      parent_level_walk_s0.apply, 3
+  ) && level_child_walk_s3.default_action == $past(
+      parent_level_walk_s0.default_action, 3
+  ));
+
+  a_no_leaf_without_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_child_walk_s3.key.slot.valid && level_child_walk_s3.key.slot.key &&
+      level_child_walk_s3.leaf |-> level_child_walk_s3.apply);
+
+endmodule
+
+bind uaru_acl_walk_level uaru_acl_walk_level_sva #(
+    .Level(Level)
+) u_acl_walk_level_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .parent_level_walk_s0(parent_level_walk_s0),
+    .level_ram_rd_en_s0  (level_ram_rd_en_s0),
+    .ram_level_err_s2    (ram_level_err_s2),
+    .level_child_walk_s3 (level_child_walk_s3)
+);
