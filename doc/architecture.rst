@@ -113,6 +113,11 @@ key, and while any command or reclamation is pending it forces one at phase 7 of
 counter, which is the one way maintenance costs a key slot. Bubbles carry an incrementing 16-bit
 sequence number and the number of keys accepted before them.
 
+The scrubber has two inputs at the intake. A waiting scrub access needs no action there, because
+every cycle without a key is a bubble already. A scrub force is held until the next phase 7 and
+then takes that slot like a command bubble, and the intake counts it as a bubble that took a key
+slot. A force that arrives while a forced bubble is already due is served by that bubble.
+
 Executors (the host table writer, the route engine, and later the ACL writer, counters and scrubber)
 post requests to one queue in the fabric in posting order. The queue's head is broadcast to every
 memory with ``min_seq``, the sequence number of the bubble that performed the previous access. A
@@ -354,6 +359,31 @@ that does not fit its bank completes the insert with OUT_OF_MEMORY and leaves th
 
 All depths are parameters of the package, so tests can build small (``UARU_SIZE_SMALL``), but the
 shipped build has the sizes above.
+
+ACL walk
+--------
+
+The walker is nine copies of one level module, one per bank, from the root read in stage 4 to the
+request that leaves for the leaf matcher in stage 31. Each level takes three cycles like a trie
+level. The address goes to the bank in the first, the array is read in the second, and the
+corrected word is decoded in the third, which ends in the register that the next level starts from.
+
+- The root address is ``{table, version}`` from the key. The root word decides whether the ACL
+  applies, gives the default action and the family check, and its node is decoded like any other.
+- The corrected word is known only at the start of the third cycle, so we do not finish the child
+  address there. That cycle selects each cut's field, takes the 8-bit window at the cut's offset and
+  masks it to the cut's width, and registers the three windows with their shift amounts. The join
+  of the cuts and the child base add sit in the next level's address cycle, in front of the bank,
+  where they are two 8-bit shifts and a 12-bit add. The decode cycle holds the correction, an 8:1
+  field select and a 128:1 window select.
+- The record carries a read flag. A leaf, an empty node, an error or the last bank clear it, and
+  later levels pass the record on without a read, so a key reads only the words of its own path.
+- The 64 active-version bits are flops in the intake. ACL_SWITCH is performed there like a memory
+  access at stage 1, by the first eligible bubble, and keys read their table's bit in the same
+  stage. A key ahead of the bubble reads the old bit and every key behind it the new one.
+- The ACL executor checks a command in one cycle after it starts, posts one ordered write with the
+  commit mark (or the switch access), and reports done after the fabric's performed-access report.
+  A command that fails a check posts nothing.
 
 Memory errors
 -------------

@@ -306,19 +306,19 @@ P[96 + 128n - 1 : 96 + 128(n - 1)].
    * - 0x20
      - ACL_NODE
      - 2
-     - Not built yet, completes with UNSUPPORTED
+     - P[3:0] level (2 to 9), P[19:8] word address, P[127:64] node word
    * - 0x21
      - ACL_RULE
      - 5
-     - Not built yet, completes with UNSUPPORTED
+     - P[2:0] lane, P[18:8] row, P[24] family, P[607:96] lane word
    * - 0x22
      - ACL_ROOT
      - 2
-     - Not built yet, completes with UNSUPPORTED
+     - P[5:0] table, P[8] version, P[186:96] root word
    * - 0x23
      - ACL_SWITCH
      - 1
-     - Not built yet, completes with UNSUPPORTED
+     - P[5:0] table
    * - 0x30
      - COUNTER_READ
      - 1
@@ -788,6 +788,124 @@ The ACL decides a key's result together with the route:
 With an ACL applied, ``qos`` is the action's QoS class in every status but LOOKUP_ERROR. ``acl_hit``,
 ``rule_id`` and ``acl_count`` (the rule's count bit) are set only by a matching rule. A key whose
 profile does not enable the ACL for its family, or whose root is not valid, has zero ACL fields.
+
+Tree walk
+~~~~~~~~~
+
+The root bank ``MEM_ACL_ROOT`` (id 25) holds 128 words of 91 bits, one per table and version. The
+node banks ``MEM_ACL_L2`` to ``MEM_ACL_L9`` (ids 26 to 33) hold 64-bit words, 4,096 per bank in the
+full-size build and 256 in the small build. The key's ACL fields are taken at the intake:
+
+- the enable and table of the key's family from its profile, and the profile's ``port_class``,
+- the active version of that table, sampled at stage 1,
+- the key's addresses, ports, protocol, DSCP and TCP flags. For an IPv4 key, address bits 127:32
+  read as zero, because the key's upper bits are ignored.
+
+A cut takes bits ``[offset + width - 1 : offset]`` of its field, with the field's least significant
+bit at offset 0. Bits above the field's width read as zero, and a cut of width 0 adds no bits. The
+child index is the concatenation of the three cuts with cut 0 on top, that is
+``(cut0 << (width1 + width2)) | (cut1 << width2) | cut2``, and the child word is at
+``child_base + index`` in the next level's bank.
+
+A key reads no ACL word when its profile does not enable the ACL for its family. Otherwise it reads
+its root word at ``{table, version}`` in stage 4, and then one node word per level, the level k
+word in stage 4 + 3(k - 1), for as long as the word it has just read is a valid internal node. The
+walk ends as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word read
+     - Walk
+     - ACL outcome
+   * - Root with an uncorrectable error
+     - ends
+     - LOOKUP_ERROR
+   * - Root with ``valid`` clear
+     - ends
+     - no ACL, zero ACL fields
+   * - Valid root of the other family
+     - ends
+     - LOOKUP_ERROR
+   * - Node with an uncorrectable error
+     - ends
+     - LOOKUP_ERROR
+   * - Internal node (root or levels 2 to 8)
+     - reads the child in the next level
+     -
+   * - Leaf
+     - ends
+     - the leaf's rules, else the root's default action
+   * - Empty node, a node of kind 3, or an internal node in level 9
+     - ends
+     - the root's default action
+
+A single-bit error in a word read is corrected, and the walk uses the corrected word. Each word
+read is counted and logged as the error log says. The commands refuse kind 3 and internal nodes in
+level 9, so such words can only be placed with MEM_WRITE.
+
+``ACL_VERSION_LO`` (0x0B8) and ``ACL_VERSION_HI`` (0x0BC) read the active version bits of tables 0
+to 31 and 32 to 63. They reset to 0.
+
+ACL commands
+~~~~~~~~~~~~
+
+Each ACL command writes one word, or flips one version bit, as an ordered access marked as the
+command's commit. The node, root and rule words are stored as given, reserved bits included, with
+their check bits computed by the block. The block checks the formats only. It does not check that a
+word is reachable or that a tree is consistent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Memory and address
+     - Completion
+   * - ACL_NODE
+     - ``MEM_ACL_L2`` + level - 2, the given word address
+     - OK, data 0
+   * - ACL_ROOT
+     - ``MEM_ACL_ROOT``, address ``table * 2 + version``
+     - OK, data 0
+   * - ACL_RULE
+     - ``MEM_ACL_LANE0`` + lane, address ``row``
+     - OK, data 0
+   * - ACL_SWITCH
+     - the table's version bit, flipped at stage 1
+     - OK, data bit 0 is the new active version
+
+Keys numbered at or above the commit point see the written word, or after ACL_SWITCH use the new
+root. Keys below it see the old one. To replace a table atomically, the host writes the new tree
+into free node words and rule slots and its root into the inactive version, and then sends
+ACL_SWITCH. The old tree's words may be reused once the switch's completion has arrived.
+
+A command that fails a check completes with BAD_COMMAND and writes nothing. Reserved bits are not
+checked. The checks are:
+
+- ACL_NODE: a level outside 2 to 9, a word address at or above the bank depth, or a bad node word.
+- ACL_ROOT with ``valid`` set: a bad node word (the root's family is known), or a default action
+  with ``redirect`` set and a target of kind 2 or 3. A root with ``valid`` clear is written
+  unchecked.
+- ACL_RULE: a row at or above the row count (2,048, or 128 in the small build). With family IPv4,
+  each of the two rules (``acl_rule4_t``, bits 255:0 and 511:256) whose ``valid`` is set is checked
+  for a source or destination length above 32 and for an action with ``redirect`` set and a target
+  of kind 2 or 3. With family IPv6, the rule in bits 451:0 is checked the same way if valid, with
+  lengths above 128 refused. A rule with ``valid`` clear is not checked.
+- ACL_SWITCH: none. Every table number from 0 to 63 exists.
+
+A node word is bad when:
+
+- its kind is 3,
+- it is internal and sent with ACL_NODE for level 9,
+- it is internal and a cut of nonzero width has ``offset + width`` above its field's width (128 for
+  addresses, 16 for ports, 8 for protocol, 6 for DSCP, 8 for TCP flags, 8 for port class). The
+  field and offset of a cut of width 0 are not checked,
+- it is internal and its three cut widths add up to more than 8,
+- it is internal and its child block ends beyond the next bank, that is
+  ``child_base + 2^(width0 + width1 + width2)`` is above the bank depth,
+- it is a leaf whose row is at or above the row count, or whose slot mask has more than 8 bits
+  set, or it is the leaf of a valid IPv6 root and any of mask bits 15:8 is set. A leaf in a node
+  bank cannot know its family, so only its bit count is checked.
 
 Counters
 --------

@@ -88,9 +88,10 @@ module uaru_maint_arbiter_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     posted_total - performed_total == 32'(queue_count) + 32'(fabric_ram_head.valid));
 
+  // The ACL version bits are no memory and are flipped at the intake
   assert property (@(posedge clk) disable iff (!rst_n) fabric_ram_head.valid |-> mem_is_built(
       fabric_ram_head.req.mem
-  ) || fabric_ram_head.req.mem == MEM_BARRIER);
+  ) || fabric_ram_head.req.mem == MEM_BARRIER || fabric_ram_head.req.mem == MEM_ACL_VERSION);
 
   // REQUESTER HANDSHAKE
   // An offer that was not taken stays, unchanged, until it is
