@@ -1,0 +1,72 @@
+import os
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+UNIT_DIR = Path(__file__).resolve().parent
+REPO = UNIT_DIR.parents[2]
+BUILD = REPO / "build" / "aclwalk"
+COMMON = REPO / "dv" / "unit" / "common"
+
+# The simulator's Python path is taken from this process
+if str(COMMON) not in sys.path:
+    sys.path.insert(0, str(COMMON))
+
+
+def file_list(name):
+    sources = []
+    for line in (REPO / "rtl" / name).read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("//") or line.startswith("#"):
+            continue
+        if line.startswith("-f "):
+            sources += file_list(Path(line[3:].strip()).name)
+        else:
+            sources.append(REPO / line)
+    return sources
+
+
+def sources():
+    files = [REPO / "rtl/pkg/uaru_pkg.sv"]
+    for name in ("common.f", "fabric.f", "front.f", "host.f", "acl.f", "sva_common.f",
+                 "sva_fabric.f", "sva_front.f", "sva_acl.f"):
+        files += file_list(name)
+    return files + [UNIT_DIR / "uaru_acl_walk_harness.sv"]
+
+
+def test_acl_walk():
+    toplevel = "uaru_acl_walk_harness"
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources(),
+        hdl_toplevel=toplevel,
+        build_dir=BUILD,
+        defines={"UARU_SIZE_SMALL": 1},
+        build_args=[
+            "--assert",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-Wno-fatal",
+            "-Wno-lint",
+            "-Wno-style",
+            "-O2",
+        ],
+        always=False,
+    )
+    results = runner.test(
+        test_module="cocotb_acl_walk",
+        hdl_toplevel=toplevel,
+        build_dir=BUILD,
+        test_dir=BUILD,
+        test_args=["+verilator+rand+reset+2"],
+        seed=2027,
+        extra_env={"PYTHONPATH": os.pathsep.join(
+            [str(UNIT_DIR), str(COMMON), os.environ.get("PYTHONPATH", "")])},
+    )
+    root = ElementTree.parse(results).getroot()
+    cases = root.findall(".//testcase")
+    failed = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None]
+    assert not failed, f"failed: {failed}"
+    assert len(cases) == 5, f"{len(cases)} of 5 tests ran"
