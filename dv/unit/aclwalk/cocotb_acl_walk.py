@@ -1,5 +1,6 @@
 """ACL walker, version switch and ACL command executor against the walk model."""
 
+import os
 import random
 from collections import deque
 
@@ -18,6 +19,9 @@ NUM_PROFILE = 64
 IPV4_TABLES = (0, 2, 4)
 IPV6_TABLES = (1, 3, 5)
 INVALID_TABLES = (6, 7)  # 6 gets an invalid root, 7 is never written
+
+# Added to every test's fixed seed, for extra runs by hand
+SEED_OFFSET = int(os.environ.get("UARU_ACL_SEED", "0"))
 
 
 def read_stage(level):
@@ -103,7 +107,7 @@ class TreeBuilder:
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
-        self.rng = random.Random(seed)
+        self.rng = random.Random(seed + SEED_OFFSET)
         self.tables = AclTables()
         self.timeline = deque()  # (key_num, action) in perform order
         self.in_flight = deque()  # (accept cycle, key_num, key)

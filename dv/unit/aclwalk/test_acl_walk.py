@@ -62,8 +62,11 @@ def test_acl_walk():
         test_dir=BUILD,
         test_args=["+verilator+rand+reset+2"],
         seed=2027,
-        extra_env={"PYTHONPATH": os.pathsep.join(
-            [str(UNIT_DIR), str(COMMON), os.environ.get("PYTHONPATH", "")])},
+        extra_env={
+            "PYTHONPATH": os.pathsep.join(
+                [str(UNIT_DIR), str(COMMON), os.environ.get("PYTHONPATH", "")]),
+            "UARU_ACL_SEED": os.environ.get("UARU_ACL_SEED", "0"),
+        },
     )
     root = ElementTree.parse(results).getroot()
     cases = root.findall(".//testcase")
