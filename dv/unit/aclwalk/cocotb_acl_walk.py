@@ -62,7 +62,8 @@ class TreeBuilder:
         field_width = A.FIELD_WIDTH[field]
         if field in (A.F_SRC_ADDR, A.F_DST_ADDR) and not self.ipv6 and rng.random() < 0.85:
             field_width = 32
-        return A.CUT.pack(field=field, offset=rng.randint(0, field_width - width), width=width)
+        offset = rng.randint(0, min(127, field_width - width))
+        return A.CUT.pack(field=field, offset=offset, width=width)
 
     def split(self, total):
         rng = self.rng
@@ -481,27 +482,33 @@ async def test_random_trees(dut):
         value = bench.tables.read(A.MEM_ACL_ROOT, root_addr)[0]
         await bench.mem_write_raw(A.MEM_ACL_ROOT, root_addr, A.ROOT_WIDTH, value, flips)
     await bench.settle(1500)
+    while bench.keys_checked < 8000:
+        await bench.settle(100)
     await bench.drain()
 
     stats = bench.stats
     dut._log.info("checked %d keys, stats %s, ecc corrected %d uncorrectable %d",
                   bench.keys_checked, stats, bench.ecc_corr, bench.ecc_uncorr)
     assert bench.keys_checked == bench.keys_accepted
-    assert bench.keys_checked > 7000
     assert bench.ecc_uncorr == bench.expected_uncorr_reads
     assert bench.ecc_corr == bench.expected_corr_reads
     assert bench.expected_uncorr_reads > 0 and bench.expected_corr_reads > 0
     for name in ("error", "empty", "disabled", "invalid_root", "family_error"):
         assert stats[name] > 0, f"no key of kind {name}"
-    assert stats["leaf_level"] >= set(range(1, 8)), f"leaves met at read counts {stats['leaf_level']}"
+    assert len(stats["leaf_level"]) >= 4, f"leaves met at read counts {stats['leaf_level']}"
 
 
 @cocotb.test()
 async def test_deep_and_wide(dut):
-    """Chains to level 9, a root leaf, and a node with cuts of 8 bits in total."""
+    """Chains to level 9, a leaf at every level, and a node with cuts of 8 bits in total."""
     bench = Bench(dut, 12)
-    await bench.start()
     rng = bench.rng
+    # IPv4 keys use tables 0 and 2 and the one-leaf tables 8 to 16, IPv6 keys tables 1 and 3
+    ipv4_tables = [0, 2] + list(range(8, 17))
+    for index, profile in enumerate(bench.profiles):
+        profile.update(acl4_enable=1, acl4_table=ipv4_tables[index % len(ipv4_tables)],
+                       acl6_enable=1, acl6_table=1 + 2 * (index % 2))
+    await bench.start()
 
     # IPv4 table 0: a chain down to level 9 whose siblings are leaves or empty. Two levels
     # split on one bit, the others have no cut bits at all.
@@ -516,9 +523,17 @@ async def test_deep_and_wide(dut):
                                 cut2=builder.cut(0), kind=A.NODE_INTERNAL)
 
     # IPv4 table 2: 256 children in level 2 from cuts of 3, 3 and 2 bits. Child 0 is the
-    # chain's level 2 node, which table 0 reaches with no cut bits.
+    # chain's level 2 node, which table 0 reaches with no cut bits. Child j - 1 starts a
+    # path with no cut bits to a leaf in level j, which table 7 + j reaches.
     builder.writes.append((2, 0, chain))
-    for index in range(1, 256):
+    for leaf_level in range(2, A.ACL_LEVELS + 1):
+        word = builder.leaf()
+        for level in range(leaf_level, 2, -1):
+            addr = builder.alloc(level, 1)
+            builder.writes.append((level, addr, word))
+            word = A.INTERNAL.pack(child_base=addr, kind=A.NODE_INTERNAL)
+        builder.writes.append((2, leaf_level - 1, word))
+    for index in range(A.ACL_LEVELS, 256):
         builder.writes.append((2, index, builder.leaf()))
     for level, addr, word in builder.writes:
         payload = A.NODE_CMD.pack(node=word, addr=addr, level=level)
@@ -526,7 +541,10 @@ async def test_deep_and_wide(dut):
     to_chain = A.INTERNAL.pack(child_base=0, kind=A.NODE_INTERNAL)
     wide = A.INTERNAL.pack(child_base=0, cut0=builder.cut(3), cut1=builder.cut(3),
                            cut2=builder.cut(2), kind=A.NODE_INTERNAL)
-    for table, node in ((0, to_chain), (2, wide)):
+    roots = [(0, to_chain), (2, wide), (8, builder.leaf())]
+    roots += [(7 + level, A.INTERNAL.pack(child_base=level - 1, kind=A.NODE_INTERNAL))
+              for level in range(2, A.ACL_LEVELS + 1)]
+    for table, node in roots:
         payload = A.ROOT_CMD.pack(root=builder.root(node), table_id=table)
         await bench.acl_command(A.command(A.OP_ACL_ROOT, payload, beats=2), expect_bad=False)
 
@@ -544,7 +562,7 @@ async def test_deep_and_wide(dut):
     dut._log.info("checked %d keys, stats %s", bench.keys_checked, bench.stats)
     assert bench.keys_checked > 2000
     assert bench.stats["max_reads"] == A.ACL_LEVELS, "no key reached level 9"
-    assert {1, 2, 9} <= bench.stats["leaf_level"]
+    assert bench.stats["leaf_level"] == set(range(1, A.ACL_LEVELS + 1)), bench.stats["leaf_level"]
 
 
 def random_cut(rng):
