@@ -145,6 +145,19 @@ module uaru_top
   logic        [               31:0] scrub_csr_position;
   logic        [               31:0] scrub_csr_passes;
 
+  // ACL WALK AND COMMANDS
+  maint_done_t   intake_fabric_done;
+  acl_key_t      intake_acl_key_s4;
+  acl_walk_out_t walk_leaf_req_s31;
+  maint_done_t   walk_fabric_done;
+  maint_rsp_t    walk_fabric_rsp;
+  ecc_event_t    walk_fabric_ecc      [AclWalkEccPorts];
+  logic          acl_fabric_req_valid;
+  maint_req_t    acl_fabric_req;
+  logic          acl_host_done;
+  cmd_status_e   acl_host_status;
+  logic [CplDataW-1:0] acl_host_data;
+
   logic        host_route_cmd_valid;
   cmd_t        host_route_cmd;
   logic        route_host_cmd_ready;
@@ -166,12 +179,15 @@ module uaru_top
     req_fabric_req[REQ_INJECT]   = inject_fabric_req;
     req_fabric_valid[REQ_SCRUB]  = scrub_fabric_req_valid;
     req_fabric_req[REQ_SCRUB]    = scrub_fabric_req;
+    req_fabric_valid[REQ_ACL]   = acl_fabric_req_valid;
+    req_fabric_req[REQ_ACL]     = acl_fabric_req;
   end
 
   // MEMORY COLLECTION
   // Every memory drives zero when it has nothing to report, so an OR merges them.
-  assign ram_fabric_done = route_fabric_done | nexthop_fabric_done;
-  assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp;
+  assign ram_fabric_done = route_fabric_done | nexthop_fabric_done | intake_fabric_done |
+      walk_fabric_done;
+  assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp | walk_fabric_rsp;
 
   always_comb begin
     for (int unsigned index = 0; index < NumEccPort; index++) begin
@@ -182,6 +198,9 @@ module uaru_top
     end
     for (int unsigned index = 0; index < NexthopEccPorts; index++) begin
       ram_fabric_ecc[EccBaseNexthop+index] = nexthop_fabric_ecc[index];
+    end
+    for (int unsigned index = 0; index < AclWalkEccPorts; index++) begin
+      ram_fabric_ecc[EccBaseAclWalk+index] = walk_fabric_ecc[index];
     end
   end
 
@@ -204,23 +223,23 @@ module uaru_top
     exe_host_done[EXE_INJECT]   = inject_host_done;
     exe_host_status[EXE_INJECT] = inject_host_status;
     exe_host_data[EXE_INJECT]   = inject_host_data;
+    exe_host_done[EXE_ACL]   = acl_host_done;
+    exe_host_status[EXE_ACL] = acl_host_status;
+    exe_host_data[EXE_ACL]   = acl_host_data;
   end
 
   assign route_csr_host_routes = '0;
   assign route_csr_lp_routes = '0;
   assign route_csr_cuckoo_moves = '0;
-  assign intake_csr_acl_version = '0;
 
   logic unused_pending_units;
-  assign unused_pending_units = ^{host_exe_start[EXE_ACL], host_exe_start[EXE_STATS],
-                                  csr_route_bucket_budget};
+  assign unused_pending_units = ^{host_exe_start[EXE_STATS], csr_route_bucket_budget};
 
   assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
 
   // Ready of the idle requester ports is not needed
   logic unused_req_ready;
-  assign unused_req_ready = ^{fabric_req_ready[REQ_ACL], fabric_req_ready[REQ_STATS],
-                              fabric_req_ready[REQ_REPAIR]};
+  assign unused_req_ready = ^{fabric_req_ready[REQ_STATS], fabric_req_ready[REQ_REPAIR]};
 
   // FABRIC
   uaru_fabric u_fabric (
@@ -268,10 +287,46 @@ module uaru_top
     .scrub_intake_request     (scrub_intake_request),
     .scrub_intake_force       (scrub_intake_force),
     .output_intake_release    (output_intake_release),
+    .fabric_ram_head          (fabric_ram_head),
+    .intake_fabric_done       (intake_fabric_done),
     .intake_fabric_slot_s1    (intake_fabric_slot_s1),
     .intake_route_key_s4      (intake_route_key_s4),
+    .intake_acl_key_s4        (intake_acl_key_s4),
+    .intake_csr_acl_version   (intake_csr_acl_version),
     .intake_csr_key_accepted  (intake_csr_key_accepted),
     .intake_csr_bubble_forced (intake_csr_bubble_forced)
+  );
+
+  // ACL WALK AND COMMANDS
+  // The leaf request waits for the leaf matcher.
+  logic unused_walk_leaf_req;
+  assign unused_walk_leaf_req = ^walk_leaf_req_s31;
+
+  uaru_acl_walk u_acl_walk (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .intake_acl_key_s4 (intake_acl_key_s4),
+    .fabric_ram_head   (fabric_ram_head),
+    .fabric_ram_init   (fabric_ram_init),
+    .walk_fabric_done  (walk_fabric_done),
+    .walk_fabric_rsp   (walk_fabric_rsp),
+    .walk_fabric_ecc   (walk_fabric_ecc),
+    .walk_leaf_req_s31 (walk_leaf_req_s31)
+  );
+
+  uaru_acl_cmd u_acl_cmd (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .host_acl_start       (host_exe_start[EXE_ACL]),
+    .host_acl_cmd         (host_exe_cmd),
+    .acl_host_done        (acl_host_done),
+    .acl_host_status      (acl_host_status),
+    .acl_host_data        (acl_host_data),
+    .acl_fabric_req_valid (acl_fabric_req_valid),
+    .acl_fabric_req       (acl_fabric_req),
+    .fabric_acl_req_ready (fabric_req_ready[REQ_ACL]),
+    .fabric_req_perf      (fabric_req_perf),
+    .intake_acl_version   (intake_csr_acl_version)
   );
 
   // ROUTE LOOKUP
@@ -406,7 +461,7 @@ module uaru_top
   logic req_scrub_other_valid;
 
   assign req_scrub_other_valid = host_fabric_req_valid | route_fabric_req_valid |
-      inject_fabric_req_valid;
+      acl_fabric_req_valid | inject_fabric_req_valid;
 
   uaru_scrub #(
     .MemMask(ScrubMemories)
