@@ -43,6 +43,23 @@ module uaru_table_writer
   localparam logic [MaintCheckW-1:0] NextHopCheckMask = AllCheck >> (MaintCheckW - NextHopCheckW);
   localparam logic [MaintCheckW-1:0] GroupCheckMask = AllCheck >> (MaintCheckW - GroupCheckW);
   localparam logic [MaintCheckW-1:0] MemberCheckMask = AllCheck >> (MaintCheckW - MemberCheckW);
+  localparam logic [MaintDataW-1:0] HostDataMask = AllData >> (MaintDataW - HostSlotW);
+  localparam logic [MaintDataW-1:0] LongPrefixDataMask = AllData >> (MaintDataW - LongPrefixW);
+  localparam logic [MaintDataW-1:0] AclRootDataMask = AllData >> (MaintDataW - AclRootW);
+  localparam logic [MaintDataW-1:0] AclNodeDataMask = AllData >> (MaintDataW - AclNodeW);
+  localparam logic [MaintDataW-1:0] CounterDataMask = AllData >> (MaintDataW - CounterWordW);
+  localparam logic [MaintCheckW-1:0] HostCheckMask =
+      AllCheck >> (MaintCheckW - ecc_check_bits(HostSlotW));
+  localparam logic [MaintCheckW-1:0] LongPrefixCheckMask =
+      AllCheck >> (MaintCheckW - ecc_check_bits(LongPrefixW));
+  localparam logic [MaintCheckW-1:0] AclRootCheckMask =
+      AllCheck >> (MaintCheckW - ecc_check_bits(AclRootW));
+  localparam logic [MaintCheckW-1:0] AclNodeCheckMask =
+      AllCheck >> (MaintCheckW - ecc_check_bits(AclNodeW));
+  localparam logic [MaintCheckW-1:0] AclLaneCheckMask =
+      AllCheck >> (MaintCheckW - ecc_check_bits(AclLaneWordW));
+  localparam logic [MaintCheckW-1:0] CounterCheckMask =
+      AllCheck >> (MaintCheckW - ecc_check_bits(CounterWordW));
 
   typedef enum logic [2:0] {
     WRITER_IDLE,
@@ -159,6 +176,33 @@ module uaru_table_writer
       MEM_ECMP_MEMBER: begin
         data_mask_next  = MemberDataMask;
         check_mask_next = MemberCheckMask;
+      end
+      MEM_HOST_SLOT0, MEM_HOST_SLOT1, MEM_HOST_SLOT2, MEM_HOST_SLOT3, MEM_HOST_SLOT4,
+      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7: begin
+        data_mask_next  = HostDataMask;
+        check_mask_next = HostCheckMask;
+      end
+      MEM_LP_GOLDEN, MEM_LP_ARRAY: begin
+        data_mask_next  = LongPrefixDataMask;
+        check_mask_next = LongPrefixCheckMask;
+      end
+      MEM_ACL_ROOT: begin
+        data_mask_next  = AclRootDataMask;
+        check_mask_next = AclRootCheckMask;
+      end
+      MEM_ACL_L2, MEM_ACL_L3, MEM_ACL_L4, MEM_ACL_L5, MEM_ACL_L6, MEM_ACL_L7, MEM_ACL_L8,
+      MEM_ACL_L9: begin
+        data_mask_next  = AclNodeDataMask;
+        check_mask_next = AclNodeCheckMask;
+      end
+      MEM_ACL_LANE0, MEM_ACL_LANE1, MEM_ACL_LANE2, MEM_ACL_LANE3, MEM_ACL_LANE4, MEM_ACL_LANE5,
+      MEM_ACL_LANE6, MEM_ACL_LANE7: begin
+        data_mask_next  = AllData;
+        check_mask_next = AclLaneCheckMask;
+      end
+      MEM_RULE_COUNTER, MEM_NH_COUNTER: begin
+        data_mask_next  = CounterDataMask;
+        check_mask_next = CounterCheckMask;
       end
       default: begin
         data_mask_next  = '0;
