@@ -62,7 +62,7 @@ PORT_CLASS = 0x3C
 V4 = FAMILY_IPV4
 V6 = FAMILY_IPV6
 DOC6 = 0x2001_0DB8 << 96
-REPAIR_BOUND = 2_000  # clocks from a compare-entry inject's completion to a clean MEM_READ
+REPAIR_BOUND = 500  # clocks from a compare-entry inject's completion to a clean MEM_READ
 
 
 def new_env(dut, seed, **options):
