@@ -102,10 +102,10 @@ def test_acl_node_and_lane_errors_follow_the_walk():
     run(model, mem_write(MEM_ACL_L2, 8, acl_leaf(6, 0b0001)), commit_point=3)
     assert statuses(model, left, 3) == [RES_FORWARD]
 
-    # Lane 1 holds slots 2 and 3: the right leaf reads it, the left leaf has it in its row only
+    # Lane 1 holds slots 2 and 3: the right leaf reads it, the left leaf reads lane 0 only
     run(model, mem_inject(MEM_ACL_LANE0 + 1, 6, 0, 300), commit_point=4)
     assert statuses(model, right, 4) == [RES_LOOKUP_ERROR]
-    assert statuses(model, left, 4) == [RES_FORWARD, RES_LOOKUP_ERROR]
+    assert statuses(model, left, 4) == [RES_FORWARD]
     run(model, mem_inject(MEM_ACL_LANE0 + 1, 6, 0, 300), commit_point=5)
     run(model, mem_inject(MEM_ACL_LANE0, 6, 12), commit_point=6)
     assert statuses(model, left, 6) == [RES_FORWARD] and statuses(model, right, 6) == [RES_FORWARD]

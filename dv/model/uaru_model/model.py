@@ -781,9 +781,7 @@ class UaruModel:
     def _acl_walk_error(self, state, key, family, node, port_class):
         """Whether the key's walk below the root reads an uncorrectable node or rule-lane
         word. The walk follows the node words that ACL_NODE wrote, as the specification
-        describes it. A bad lane of the leaf's row outside its slot mask is an open case
-        (the specification does not say whether those lanes are read), noted in
-        _open_errors."""
+        describes it. Only the lanes that hold a slot of the leaf are read."""
         level = 1
         while True:
             kind = node & 3
@@ -808,15 +806,14 @@ class UaruModel:
             elif kind == 2:
                 row = (node >> 2) & 0x7FF
                 mask = (node >> 13) & 0xFFFF
-                lanes = {slot_lane(family, slot)[0] for slot in range(16) if (mask >> slot) & 1}
-                for lane in range(8):
+                # IPv6 mask bits 15:8 name no lane
+                lanes = {slot_lane(family, slot)[0] for slot in range(16) if (mask >> slot) & 1} & set(range(8))
+                for lane in sorted(lanes):
                     mem = MEM_ACL_LANE0 + lane
                     if row >= self.depth(mem) or (mem, row) not in state.words:
                         continue
                     if self._read_word(state, mem, row)[1]:
-                        if lane in lanes:
-                            return True
-                        self._open_errors.append(f"rule lane {lane} row {row} outside the leaf's slots")
+                        return True
                 return False
             else:
                 return False
