@@ -9,6 +9,10 @@ forward in two ways:
 - In key order, for expected(). Every command that changed a table is kept in a commit
   log with its commit point, and a key numbered n sees exactly the commands whose commit
   point is at most n.
+
+An ACL outcome comes from a linear search of the table version's rules. The node words that
+ACL_NODE wrote are followed only to tell whether a key's walk reads a word that holds a
+planted uncorrectable error.
 """
 
 from collections import deque
