@@ -338,6 +338,11 @@ async def long_prefix_errors(dut):
         two_bit_clocks, len(window), len(errors), first_clean, uncorrectable, corrected,
     )
     assert first_clean is not None, "no IPv6 key without a host route forwarded after the inject"
+    # Only a key compare starts the reload, so the first IPv6 key at or after the inject's
+    # commit point meets the broken entry.
+    first_ipv6 = keys_after(env, inject.commit_point, where=lambda record: record.key.family == V6)[0]
+    if exposed(first_ipv6):
+        assert first_ipv6.result.status == RES_LOOKUP_ERROR, f"key {first_ipv6.number}, the first IPv6 key after the inject, forwarded"
     assert all(record.number < first_clean for record in errors), "LOOKUP_ERROR after a key that saw the reloaded entry"
     assert places(uncorrectable) == [(MEM_LP_ARRAY, addr)], f"uncorrectable log {places(uncorrectable)}"
     assert uncorrectable[0]["uncorrectable"] == 1
