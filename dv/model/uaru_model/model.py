@@ -9,6 +9,10 @@ forward in two ways:
 - In key order, for expected(). Every command that changed a table is kept in a commit
   log with its commit point, and a key numbered n sees exactly the commands whose commit
   point is at most n.
+
+An ACL outcome comes from a linear search of the table version's rules. The node words that
+ACL_NODE wrote are followed only to tell whether a key's walk reads a word that holds a
+planted uncorrectable error.
 """
 
 from collections import deque
@@ -789,9 +793,7 @@ class UaruModel:
     def _acl_walk_error(self, state, key, family, node, port_class):
         """Whether the key's walk below the root reads an uncorrectable node or rule-lane
         word. The walk follows the node words that ACL_NODE wrote, as the specification
-        describes it. A bad lane of the leaf's row outside its slot mask is an open case
-        (the specification does not say whether those lanes are read), noted in
-        _open_errors."""
+        describes it. Only the lanes that hold a slot of the leaf are read."""
         level = 1
         while True:
             kind = node & 3
@@ -816,15 +818,14 @@ class UaruModel:
             elif kind == 2:
                 row = (node >> 2) & 0x7FF
                 mask = (node >> 13) & 0xFFFF
-                lanes = {slot_lane(family, slot)[0] for slot in range(16) if (mask >> slot) & 1}
-                for lane in range(8):
+                # IPv6 mask bits 15:8 name no lane
+                lanes = {slot_lane(family, slot)[0] for slot in range(16) if (mask >> slot) & 1} & set(range(8))
+                for lane in sorted(lanes):
                     mem = MEM_ACL_LANE0 + lane
                     if row >= self.depth(mem) or (mem, row) not in state.words:
                         continue
                     if self._read_word(state, mem, row)[1]:
-                        if lane in lanes:
-                            return True
-                        self._open_errors.append(f"rule lane {lane} row {row} outside the leaf's slots")
+                        return True
                 return False
             else:
                 return False
