@@ -15,7 +15,8 @@ module uaru_nexthop
     output ecc_event_t  nexthop_fabric_ecc       [3],
     output logic        nexthop_output_valid_s50,
     output result_t     nexthop_output_result_s50,
-    output slot_t       nexthop_fabric_slot_s50
+    output slot_t       nexthop_fabric_slot_s50,
+    output logic [PktLenW-1:0] nexthop_stats_pkt_len_s50
 );
 
   localparam int unsigned GroupAddrW = $clog2(EcmpGroupDepth);
@@ -37,6 +38,7 @@ module uaru_nexthop
     result_status_e         status;
     logic                   ecmp;
     logic [NextHopIdxW-1:0] next_hop;
+    logic [PktLenW-1:0]     pkt_len;
   } record_t;
 
   record_t record_s41;
@@ -126,6 +128,7 @@ module uaru_nexthop
     merge_s40.status = RES_FORWARD;
     merge_s40.ecmp = route_nexthop_out_s40.result.kind == RES_KIND_ECMP;
     merge_s40.next_hop = route_nexthop_out_s40.result.index;
+    merge_s40.pkt_len = route_nexthop_out_s40.pkt_len;
 
     if (!route_nexthop_out_s40.route_enable) begin
       merge_s40.status = RES_BYPASS;
@@ -370,6 +373,7 @@ module uaru_nexthop
   always_ff @(posedge clk) begin
     if (valid_q[49]) begin
       nexthop_output_result_s50 <= result_s49;
+      nexthop_stats_pkt_len_s50 <= record_s49.pkt_len;
       slot_s50 <= '{
           valid: 1'b1,
           key: record_s49.key,

@@ -88,6 +88,20 @@ module uaru_top
   maint_rsp_t  nexthop_fabric_rsp;
   ecc_event_t  nexthop_fabric_ecc   [NexthopEccPorts];
 
+  // STATISTICS
+  logic        [   PktLenW-1:0] nexthop_stats_pkt_len_s50;
+  maint_done_t                  stats_fabric_done;
+  maint_rsp_t                   stats_fabric_rsp;
+  ecc_event_t                   stats_fabric_ecc     [StatsEccPorts];
+  logic                         stats_fabric_req_valid;
+  maint_req_t                   stats_fabric_req;
+  logic                         stats_host_done;
+  cmd_status_e                  stats_host_status;
+  logic        [  CplDataW-1:0] stats_host_data;
+  logic        [BeatCountW-1:0] stats_host_beats;
+  logic                         stats_cpl_read_valid;
+  logic        [MaintDataW-1:0] stats_cpl_read_data;
+
   // PIPELINE
   slot_t       intake_fabric_slot_s1;
   lookup_key_t intake_route_key_s4;
@@ -157,12 +171,14 @@ module uaru_top
     req_fabric_req[REQ_HOST]    = host_fabric_req;
     req_fabric_valid[REQ_ROUTE] = route_fabric_req_valid;
     req_fabric_req[REQ_ROUTE]   = route_fabric_req;
+    req_fabric_valid[REQ_STATS] = stats_fabric_req_valid;
+    req_fabric_req[REQ_STATS]   = stats_fabric_req;
   end
 
   // MEMORY COLLECTION
   // Every memory drives zero when it has nothing to report, so an OR merges them.
-  assign ram_fabric_done = route_fabric_done | nexthop_fabric_done;
-  assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp;
+  assign ram_fabric_done = route_fabric_done | nexthop_fabric_done | stats_fabric_done;
+  assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp | stats_fabric_rsp;
 
   always_comb begin
     for (int unsigned index = 0; index < NumEccPort; index++) begin
@@ -173,6 +189,9 @@ module uaru_top
     end
     for (int unsigned index = 0; index < NexthopEccPorts; index++) begin
       ram_fabric_ecc[EccBaseNexthop+index] = nexthop_fabric_ecc[index];
+    end
+    for (int unsigned index = 0; index < StatsEccPorts; index++) begin
+      ram_fabric_ecc[EccBaseStats+index] = stats_fabric_ecc[index];
     end
   end
 
@@ -188,6 +207,12 @@ module uaru_top
       exe_host_beats[index] = BeatCountW'(1);
       exe_cpl_read_data[index] = '0;
     end
+    exe_host_done[EXE_STATS]      = stats_host_done;
+    exe_host_status[EXE_STATS]    = stats_host_status;
+    exe_host_data[EXE_STATS]      = stats_host_data;
+    exe_host_beats[EXE_STATS]     = stats_host_beats;
+    exe_cpl_read_valid[EXE_STATS] = stats_cpl_read_valid;
+    exe_cpl_read_data[EXE_STATS]  = stats_cpl_read_data;
   end
 
   assign route_csr_host_routes = '0;
@@ -205,9 +230,8 @@ module uaru_top
 
   // Ready of the idle requester ports is not needed
   logic unused_req_ready;
-  assign unused_req_ready = ^{fabric_req_ready[REQ_ACL], fabric_req_ready[REQ_STATS],
-                              fabric_req_ready[REQ_INJECT], fabric_req_ready[REQ_REPAIR],
-                              fabric_req_ready[REQ_SCRUB]};
+  assign unused_req_ready = ^{fabric_req_ready[REQ_ACL], fabric_req_ready[REQ_INJECT],
+                              fabric_req_ready[REQ_REPAIR], fabric_req_ready[REQ_SCRUB]};
 
   // FABRIC
   uaru_fabric u_fabric (
@@ -284,7 +308,41 @@ module uaru_top
     .nexthop_fabric_ecc        (nexthop_fabric_ecc),
     .nexthop_output_valid_s50  (nexthop_output_valid_s50),
     .nexthop_output_result_s50 (nexthop_output_result_s50),
-    .nexthop_fabric_slot_s50   (nexthop_fabric_slot_s50)
+    .nexthop_fabric_slot_s50   (nexthop_fabric_slot_s50),
+    .nexthop_stats_pkt_len_s50 (nexthop_stats_pkt_len_s50)
+  );
+
+  // STATISTICS COUNTERS
+  uaru_stats u_stats (
+    .clk                       (clk),
+    .rst_n                     (rst_sync_n),
+    .nexthop_output_valid_s50  (nexthop_output_valid_s50),
+    .nexthop_output_result_s50 (nexthop_output_result_s50),
+    .nexthop_fabric_slot_s50   (nexthop_fabric_slot_s50),
+    .nexthop_stats_pkt_len_s50 (nexthop_stats_pkt_len_s50),
+    .fabric_ram_head           (fabric_ram_head),
+    .fabric_ram_init           (fabric_ram_init),
+    .stats_fabric_done         (stats_fabric_done),
+    .stats_fabric_rsp          (stats_fabric_rsp),
+    .stats_fabric_ecc          (stats_fabric_ecc)
+  );
+
+  uaru_counter_exec u_counter_exec (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .host_stats_start       (host_exe_start[EXE_STATS]),
+    .host_exe_cmd           (host_exe_cmd),
+    .stats_host_done        (stats_host_done),
+    .stats_host_status      (stats_host_status),
+    .stats_host_data        (stats_host_data),
+    .stats_host_beats       (stats_host_beats),
+    .stats_cpl_read_valid   (stats_cpl_read_valid),
+    .stats_cpl_read_data    (stats_cpl_read_data),
+    .stats_fabric_req_valid (stats_fabric_req_valid),
+    .stats_fabric_req       (stats_fabric_req),
+    .fabric_stats_req_ready (fabric_req_ready[REQ_STATS]),
+    .fabric_req_perf        (fabric_req_perf),
+    .fabric_req_rsp         (fabric_req_rsp)
   );
 
   // RESULT OUTPUT
