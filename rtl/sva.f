@@ -5,3 +5,4 @@
 -f rtl/sva_host.f
 -f rtl/sva_update.f
 rtl/sva/uaru_result_path_sva.sv
+-f rtl/sva_stats.f

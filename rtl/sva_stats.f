@@ -1,0 +1,1 @@
+rtl/sva/uaru_counter_bank_sva.sv
