@@ -65,6 +65,8 @@ formal:
 	cd formal/output && sby -f -d ../../build/formal/result_path_cover uaru_result_path.sby cover
 	cd formal/output && sby -f -d ../../build/formal/intake_ready_prove uaru_intake_ready.sby prove
 	cd formal/output && sby -f -d ../../build/formal/intake_ready_cover uaru_intake_ready.sby cover
+	cd formal/stats && sby -f -d ../../build/formal/counter_forward_bmc uaru_counter_forward.sby bmc
+	cd formal/stats && sby -f -d ../../build/formal/counter_forward_cover uaru_counter_forward.sby cover
 
 # SYNTHESIS AND LAYOUT
 # The stock OpenROAD flow in FLOW_HOME, outside CI. Results land in build/syn.

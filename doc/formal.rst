@@ -311,3 +311,49 @@ reclaim queue is proved unbounded with ``abc pdr`` at a depth of 4 entries. The 
 bounded check of 12 cycles at 128 words, because its unbounded proof at 256 words was still undecided
 after 26 minutes, which counts as a failure and is listed as a known issue. ``make formal`` runs every
 job above except that undecided one.
+
+Counter forwarding
+------------------
+
+The harness ``formal/stats/uaru_counter_forward_formal.sv`` holds one real ``uaru_counter_bank``
+(next-hop counters) with its ``uaru_ecc_ram_2p`` at 2 words and 1-bit counter halves, so the
+packet and byte counters are 2 bits each and the 4-bit word carries 4 check bits. The increments,
+their index and byte count, the slot at stage 50 and the maintenance head are free inputs, with
+these rules:
+
+- An increment comes only with a key slot.
+- Requests are counter reads, reads with clear, scrub reads and encoded writes. Raw accesses and
+  flips make a word unknown on purpose, so the unit testbench covers them instead.
+- The init bus stays idle and the array starts with arbitrary contents.
+
+The harness follows one word, chosen freely and held after reset. From the first read with clear or
+encoded write of that word, it keeps a shadow of the packet and byte counts in slot order and the
+value that each read of the word must return five cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_count``
+     - A read returns every increment since the last clear or write of the word, each once, so a
+       read with clear loses and duplicates nothing
+   * - ``a_clean``
+     - Such a read never reports an uncorrectable word
+   * - ``a_response``
+     - The response comes exactly five cycles after the access
+   * - ``a_done``
+     - The done pulse follows exactly the accesses of the perform rule
+
+The same shadow check is the last property of ``uaru_counter_bank_sva``, which Verilator runs in
+the unit test of the statistics unit and in the top-level build.
+
+The proof is bounded. ``abc bmc3`` checks every trace of 24 cycles, which holds a clear, a full
+window of five forwarded increments, a read and its response several times over. A cover run
+(depth 24) reaches a read with clear that returns three packets counted since a clear, the last one
+in the slot just ahead of the read, so its value came through the forwarding path. An unbounded
+``abc pdr`` run at 4 words with 2-bit halves, and one at the harness size, were still undecided when
+their 600 s limit ran out, so no unbounded result is claimed.
+
+We checked that the bounded run can fail by removing forwarding from the nearest older access in a
+copy of the bank. The run fails ``a_count`` at step 8.

@@ -322,7 +322,7 @@ P[96 + 128n - 1 : 96 + 128(n - 1)].
    * - 0x30
      - COUNTER_READ
      - 1
-     - Not built yet, completes with UNSUPPORTED
+     - P[5:0] memory id (42 rule counters, 43 next-hop counters), P[31:8] counter index, P[32] clear
    * - 0x40
      - MEM_READ
      - 1
@@ -419,7 +419,8 @@ Completions
      - The command's opcode (the received byte, also for BAD_COMMAND)
    * - 11:8
      - ``beats``
-     - Beats in the completion (5 for a MEM_READ that completes OK, otherwise 1)
+     - Beats in the completion (5 for a MEM_READ and 2 for a COUNTER_READ that complete OK,
+       otherwise 1)
    * - 31:16
      - ``tag``
      - The command's tag
@@ -439,7 +440,7 @@ Completions
      -
 
 MEM_READ adds beats 1 to 4 with the stored data bits 511:0 (beat 1 holds bits 127:0), zero above
-the memory's width. MEM_READ completes OK also when the word is uncorrectable, and the data field's
+the memory's width. COUNTER_READ that completes OK adds beat 1 with the counter word (see Counters). MEM_READ completes OK also when the word is uncorrectable, and the data field's
 flags report the error. A completion whose header was unreadable (BAD_COMMAND) echoes the first beat's
 opcode and tag fields.
 
@@ -792,14 +793,99 @@ profile does not enable the ACL for its family, or whose root is not valid, has 
 Counters
 --------
 
-Each rule id and each next hop has a 64-bit packet counter and a 64-bit byte counter
-(``counter_word_t``, packets in bits 63:0). A result with status FORWARD adds one packet and the
-key's ``pkt_len`` to its next hop's counter. A result with ``acl_hit`` and ``acl_count`` set adds
-the same to its rule's counter. Counters wrap modulo 2^64.
+Each rule id and each next hop has a 64-bit packet counter and a 64-bit byte counter, kept
+together in one 128-bit word (``counter_word_t``, packets in bits 63:0 and bytes in bits 127:64).
+The words live in two SECDED memories with 9 check bits each.
 
-``COUNTER_READ`` reads one counter in a maintenance bubble at stage 50. Its value counts every key
-numbered below its commit point and no other. With ``clear`` set the counter restarts from zero
-for the keys at or above the commit point.
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Memory
+     - Words (full size)
+     - Words (small build)
+     - Index
+   * - 42
+     - Rule counters (``MEM_RULE_COUNTER``)
+     - 16,384
+     - 256
+     - ``rule_id``
+   * - 43
+     - Next-hop counters (``MEM_NH_COUNTER``)
+     - 65,536
+     - 1,024
+     - ``next_hop``
+
+Every key's result is counted at stage 50, in key order:
+
+- A result with status FORWARD adds one packet and the key's ``pkt_len`` to the counter of its
+  ``next_hop``.
+- A result with ``acl_hit`` and ``acl_count`` set adds one packet and ``pkt_len`` to the counter of
+  its ``rule_id``, whatever its status.
+- The index is taken modulo the memory's depth, which matters only for rule ids in the small build.
+- Packets and bytes wrap modulo 2^64, each on its own.
+
+The same counter can be hit by every key in every clock, and every hit is counted once. Counting
+never holds the result port and never changes L.
+
+We read a counter with ``COUNTER_READ`` (payload in the opcode table). It is performed in a
+maintenance bubble at stage 50, and its commit point is the number of keys accepted before that
+bubble. The value returned counts every key numbered below the commit point since the previous read
+with ``clear`` of the same counter (or since reset) and no other key. With ``clear`` set the counter
+restarts from zero, so the next read counts exactly the keys from this commit point on. A read with
+``clear`` is ordered like a write.
+
+.. list-table:: COUNTER_READ outcome
+   :header-rows: 1
+
+   * - Case
+     - Status
+     - Beats
+     - Beat 1
+   * - Memory id other than 42 or 43, or index at or above the memory's depth
+     - BAD_COMMAND
+     - 1
+     -
+   * - Word readable, with or without a corrected error
+     - OK
+     - 2
+     - The counter word, packets in bits 63:0 and bytes in bits 127:64
+   * - Word uncorrectable
+     - ECC_ERROR
+     - 1
+     -
+
+The completion's ``data`` field is 0 for COUNTER_READ.
+
+Errors and the poisoned word
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A counter word is read, changed and written back by every increment. A corrected error is logged
+and the corrected value is used, so the next increment or scrub writes the word back clean.
+
+An uncorrectable word is never written back under a fresh codeword. An increment or a scrub read
+of it writes the poisoned codeword instead: data 0 and check bits 0x003 (c0 and c1 set). Its
+syndrome is 0x003, a nonzero position with the overall parity clear, which is uncorrectable.
+
+- Increments of a poisoned word leave it poisoned, and each one logs an uncorrectable error.
+- COUNTER_READ of it completes with ECC_ERROR. With ``clear`` set the word becomes zero.
+- MEM_WRITE of the word also repairs it.
+
+Errors on counter reads are logged with the counter index as the address. The source is key
+lookup for increments, scrubber for the scrubber's reads and command access for the others.
+
+Raw access
+~~~~~~~~~~
+
+MEM_READ, MEM_WRITE and MEM_INJECT reach both counter memories and are performed in the same
+read-modify-write sequence as the increments, so each one sits exactly between the keys ahead of its
+bubble and the keys behind it, and no increment is lost.
+
+- MEM_READ returns the stored codeword with every key below its commit point counted.
+- MEM_WRITE stores a word, encoded or raw. Later keys count from the written value.
+- MEM_INJECT XORs its bit pattern into the stored codeword.
+- The scrubber's read writes the corrected word back, or the poisoned codeword if it was
+  uncorrectable.
 
 Scrubber and error injection
 ----------------------------

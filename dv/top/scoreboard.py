@@ -287,6 +287,8 @@ class Scoreboard:
             if not result.differences(expectation.result, ignore=expectation.ignore):
                 status = result.status
                 self.result_counts[status] = self.result_counts.get(status, 0) + 1
+                for text in self.model.account(record.key, record.number, expectation.result):
+                    self.error(text)
                 return
         expectation = candidates[0]
         fields = result.differences(expectation.result, ignore=expectation.ignore)

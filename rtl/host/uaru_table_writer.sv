@@ -37,12 +37,15 @@ module uaru_table_writer
   localparam int unsigned NextHopCheckW = ecc_check_bits(NextHopW);
   localparam int unsigned GroupCheckW = ecc_check_bits(EcmpGroupW);
   localparam int unsigned MemberCheckW = ecc_check_bits(EcmpMemberW);
+  localparam int unsigned CounterCheckW = ecc_check_bits(CounterWordW);
   localparam logic [MaintCheckW-1:0] RootCheckMask = AllCheck >> (MaintCheckW - RootCheckW);
   localparam logic [MaintCheckW-1:0] NodeCheckMask = AllCheck >> (MaintCheckW - NodeCheckW);
   localparam logic [MaintCheckW-1:0] ResultCheckMask = AllCheck >> (MaintCheckW - ResultCheckW);
   localparam logic [MaintCheckW-1:0] NextHopCheckMask = AllCheck >> (MaintCheckW - NextHopCheckW);
   localparam logic [MaintCheckW-1:0] GroupCheckMask = AllCheck >> (MaintCheckW - GroupCheckW);
   localparam logic [MaintCheckW-1:0] MemberCheckMask = AllCheck >> (MaintCheckW - MemberCheckW);
+  localparam logic [MaintDataW-1:0] CounterDataMask = AllData >> (MaintDataW - CounterWordW);
+  localparam logic [MaintCheckW-1:0] CounterCheckMask = AllCheck >> (MaintCheckW - CounterCheckW);
 
   typedef enum logic [2:0] {
     WRITER_IDLE,
@@ -159,6 +162,10 @@ module uaru_table_writer
       MEM_ECMP_MEMBER: begin
         data_mask_next  = MemberDataMask;
         check_mask_next = MemberCheckMask;
+      end
+      MEM_RULE_COUNTER, MEM_NH_COUNTER: begin
+        data_mask_next  = CounterDataMask;
+        check_mask_next = CounterCheckMask;
       end
       default: begin
         data_mask_next  = '0;

@@ -2,21 +2,21 @@
 module uaru_nexthop
   import uaru_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // Family and packet length are for the counters
     /* verilator lint_off UNUSEDSIGNAL */
-    input  route_out_t  route_nexthop_out_s40,
+    input  route_out_t                route_nexthop_out_s40,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  maint_head_t fabric_ram_head,
-    input  init_bus_t   fabric_ram_init,
-    output maint_done_t nexthop_fabric_done,
-    output maint_rsp_t  nexthop_fabric_rsp,
-    output ecc_event_t  nexthop_fabric_ecc       [3],
-    output logic        nexthop_output_valid_s50,
-    output result_t     nexthop_output_result_s50,
-    output slot_t       nexthop_fabric_slot_s50,
-    output logic [PktLenW-1:0] nexthop_stats_pkt_len_s50
+    input  maint_head_t               fabric_ram_head,
+    input  init_bus_t                 fabric_ram_init,
+    output maint_done_t               nexthop_fabric_done,
+    output maint_rsp_t                nexthop_fabric_rsp,
+    output ecc_event_t                nexthop_fabric_ecc       [3],
+    output logic                      nexthop_output_valid_s50,
+    output result_t                   nexthop_output_result_s50,
+    output slot_t                     nexthop_fabric_slot_s50,
+    output logic        [PktLenW-1:0] nexthop_stats_pkt_len_s50
 );
 
   localparam int unsigned GroupAddrW = $clog2(EcmpGroupDepth);

@@ -7,17 +7,17 @@ module uaru_counter_bank
     parameter int unsigned HalfW = 32,  // one half of a packet or byte counter
     localparam int unsigned IndexW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  slot_t                   stats_bank_slot_s50,
-    input  logic                    stats_bank_increment_s50,  // only with a key slot
-    input  logic       [IndexW-1:0] stats_bank_index_s50,
-    input  logic       [ HalfW-1:0] stats_bank_bytes_s50,
-    input  maint_head_t             fabric_ram_head,
-    input  init_bus_t               fabric_ram_init,
-    output maint_done_t             bank_fabric_done,          // registered, the cycle after the access
-    output maint_rsp_t              bank_fabric_rsp,           // five cycles after the access
-    output ecc_event_t              bank_fabric_ecc
+    input logic clk,
+    input logic rst_n,
+    input slot_t stats_bank_slot_s50,
+    input logic stats_bank_increment_s50,  // only with a key slot
+    input logic [IndexW-1:0] stats_bank_index_s50,
+    input logic [HalfW-1:0] stats_bank_bytes_s50,
+    input maint_head_t fabric_ram_head,
+    input init_bus_t fabric_ram_init,
+    output maint_done_t bank_fabric_done,  // registered, the cycle after the access
+    output maint_rsp_t bank_fabric_rsp,  // five cycles after the access
+    output ecc_event_t bank_fabric_ecc
 );
 
   localparam int unsigned WordW = 4 * HalfW;  // bytes on top of packets
@@ -44,9 +44,9 @@ module uaru_counter_bank
   } access_e;
 
   typedef struct packed {
-    access_e               access;
-    logic                  writes;    // the result goes back to the array
-    logic                  responds;  // a maintenance read
+    access_e access;
+    logic                  writes;     // the result goes back to the array
+    logic                  responds;   // a maintenance read
     logic                  in_range;
     logic [IndexW-1:0]     index;
     logic [MaintAddrW-1:0] addr;
@@ -92,16 +92,16 @@ module uaru_counter_bank
   // ---------------------------------------------------------------------------
   // The commit flag and the bus bits above the counter word are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  maint_req_t        head_req;
+  maint_req_t              head_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              head_mine_s50;
-  logic              head_in_range_s50;
-  logic              bubble_s50;
-  logic              maint_hit_s50;
-  logic              valid_s50;
-  op_t               op_s50;
-  logic              rd_en_s50;
-  logic [IndexW-1:0] rd_addr_s50;
+  logic                    head_mine_s50;
+  logic                    head_in_range_s50;
+  logic                    bubble_s50;
+  logic                    maint_hit_s50;
+  logic                    valid_s50;
+  op_t                     op_s50;
+  logic                    rd_en_s50;
+  logic       [IndexW-1:0] rd_addr_s50;
 
   assign head_req = fabric_ram_head.req;
   assign head_mine_s50 = fabric_ram_head.valid && (head_req.mem == MemId) &&
@@ -111,8 +111,9 @@ module uaru_counter_bank
 
   // The head stays up in the cycle after the registered done, so that cycle
   // is masked to avoid performing it twice.
-  assign maint_hit_s50 = head_mine_s50 && bubble_s50 &&
-      seq_ge(stats_bank_slot_s50.seq, fabric_ram_head.min_seq) && !bank_fabric_done.valid;
+  assign maint_hit_s50 = head_mine_s50 && bubble_s50 && seq_ge(
+      stats_bank_slot_s50.seq, fabric_ram_head.min_seq
+  ) && !bank_fabric_done.valid;
 
   assign valid_s50 = maint_hit_s50 || (stats_bank_increment_s50 && !fabric_ram_init.active);
 
@@ -171,18 +172,18 @@ module uaru_counter_bank
   // ---------------------------------------------------------------------------
   // OPERATION PIPELINE
   // ---------------------------------------------------------------------------
-  logic [54:51]       valid_q;
-  op_t                op_s51;
-  op_t                op_s52;
-  op_t                op_s53;
+  logic [     54:51] valid_q;
+  op_t               op_s51;
+  op_t               op_s52;
+  op_t               op_s53;
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t                op_s54;  // increment fields are spent
+  op_t               op_s54;  // increment fields are spent
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ WordW-1:0]  request_data_s51;
-  logic [CheckW-1:0]  request_check_s51;
-  logic [ WordW-1:0]  request_data_s52;
-  logic [CheckW-1:0]  request_check_s52;
-  logic [ WordW-1:0]  request_data_s53;
+  logic [ WordW-1:0] request_data_s51;
+  logic [CheckW-1:0] request_check_s51;
+  logic [ WordW-1:0] request_data_s52;
+  logic [CheckW-1:0] request_check_s52;
+  logic [ WordW-1:0] request_data_s53;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,7 +218,7 @@ module uaru_counter_bank
 
   // Writers and their index, kept until no younger access can forward from them
   logic [53+Window:51] writer_q;
-  logic [IndexW-1:0]   writer_index_q[51:51+Window];
+  logic [51+Window:51][IndexW-1:0] writer_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,26 +241,26 @@ module uaru_counter_bank
   // ---------------------------------------------------------------------------
   // STAGE 51: ARRAY WORD AND FORWARD SELECT
   // ---------------------------------------------------------------------------
-  logic [ WordW-1:0] array_data_s51;
-  logic [CheckW-1:0] array_check_s51;
-  logic [CheckW-1:0] array_syndrome_s51;
-  logic [ WordW-1:0] mem_value_s51;
-  logic [CheckW-1:0] mem_syndrome_s51;
-  logic [CheckW-1:0] request_syndrome_s51;
-  logic [Window:1]   forward_s51;
-  logic [ WordW-1:0] array_wr_data;
+  logic [       WordW-1:0] array_data_s51;
+  logic [      CheckW-1:0] array_check_s51;
+  logic [      CheckW-1:0] array_syndrome_s51;
+  logic [       WordW-1:0] mem_value_s51;
+  logic [      CheckW-1:0] mem_syndrome_s51;
+  logic [      CheckW-1:0] request_syndrome_s51;
+  logic [        Window:1] forward_s51;
+  logic [       WordW-1:0] array_wr_data;
   logic [CheckW+WordW-1:0] array_wr_error;
-  logic              array_wr_en;
-  logic [IndexW-1:0] array_wr_addr;
+  logic                    array_wr_en;
+  logic [      IndexW-1:0] array_wr_addr;
 
   // Corrected data and flags of the wrapper are rebuilt below from the syndrome
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [WordW-1:0] unused_corrected_s51;
-  logic             unused_corr_flag_s51;
-  logic             unused_uncorr_flag_s51;
-  logic [WordW-1:0] unused_request_corrected_s51;
-  logic             unused_request_corr_s51;
-  logic             unused_request_uncorr_s51;
+  logic [       WordW-1:0] unused_corrected_s51;
+  logic                    unused_corr_flag_s51;
+  logic                    unused_uncorr_flag_s51;
+  logic [       WordW-1:0] unused_request_corrected_s51;
+  logic                    unused_request_corr_s51;
+  logic                    unused_request_uncorr_s51;
   /* verilator lint_on UNUSEDSIGNAL */
 
   uaru_ecc_ram_2p #(
@@ -319,7 +320,7 @@ module uaru_counter_bank
   logic [ WordW-1:0] mem_value_s52;
   logic [CheckW-1:0] mem_syndrome_s52;
   logic [CheckW-1:0] request_syndrome_s52;
-  logic [Window:1]   forward_s52;
+  logic [  Window:1] forward_s52;
 
   always_ff @(posedge clk) begin
     if (valid_q[51]) begin
@@ -336,29 +337,29 @@ module uaru_counter_bank
   // Every writer carries its result as a value, a data error pattern, a check
   // error pattern and their syndrome. The low half and the patterns are known
   // one stage before the high half.
-  logic [PairW-1:0]  result_low_q     [52+1 : 52+Window];
-  logic [WordW-1:0]  result_edata_q   [52+1 : 52+Window];
-  logic [CheckW-1:0] result_echeck_q  [52+1 : 52+Window];
-  logic [CheckW-1:0] result_synd_q    [52+1 : 52+Window];
-  logic [PairW-1:0]  result_high_q    [53+1 : 53+Window];
+  logic [52+Window:53][ PairW-1:0] result_low_q;
+  logic [52+Window:53][ WordW-1:0] result_edata_q;
+  logic [52+Window:53][CheckW-1:0] result_echeck_q;
+  logic [52+Window:53][CheckW-1:0] result_synd_q;
+  logic [53+Window:54][ PairW-1:0] result_high_q;
 
   // ---------------------------------------------------------------------------
   // STAGE 52: BASE SELECT AND LOW ADD
   // ---------------------------------------------------------------------------
-  logic [PairW-1:0]  base_low_s52;
-  logic [WordW-1:0]  base_edata_s52;
-  logic [CheckW-1:0] base_echeck_s52;
-  logic [CheckW-1:0] base_synd_s52;
-  logic              base_corr_s52;
-  logic              base_uncorr_s52;
-  logic [WordW-1:0]  base_flip_s52;
-  logic [PairW-1:0]  decoded_low_s52;
-  logic [HalfW:0]    packets_sum_s52;
-  logic [HalfW:0]    bytes_sum_s52;
-  logic [PairW-1:0]  next_low_s52;
-  logic [WordW-1:0]  next_edata_s52;
-  logic [CheckW-1:0] next_echeck_s52;
-  logic [CheckW-1:0] next_synd_s52;
+  logic [   PairW-1:0]             base_low_s52;
+  logic [   WordW-1:0]             base_edata_s52;
+  logic [  CheckW-1:0]             base_echeck_s52;
+  logic [  CheckW-1:0]             base_synd_s52;
+  logic                            base_corr_s52;
+  logic                            base_uncorr_s52;
+  logic [   WordW-1:0]             base_flip_s52;
+  logic [   PairW-1:0]             decoded_low_s52;
+  logic [     HalfW:0]             packets_sum_s52;
+  logic [     HalfW:0]             bytes_sum_s52;
+  logic [   PairW-1:0]             next_low_s52;
+  logic [   WordW-1:0]             next_edata_s52;
+  logic [  CheckW-1:0]             next_echeck_s52;
+  logic [  CheckW-1:0]             next_synd_s52;
 
   always_comb begin
     base_low_s52    = low_half(mem_value_s52);
@@ -381,13 +382,12 @@ module uaru_counter_bank
   // Data bits that the decoder would flip for this syndrome
   for (genvar i = 0; i < WordW; i++) begin : gen_flip
     localparam logic [HammingW-1:0] Position = HammingW'(uaru_secded_pkg::data_position(i));
-    assign base_flip_s52[i] = base_synd_s52[HammingW] &&
-        (base_synd_s52[HammingW-1:0] == Position);
+    assign base_flip_s52[i] = base_synd_s52[HammingW] && (base_synd_s52[HammingW-1:0] == Position);
   end
 
   assign decoded_low_s52 = base_low_s52 ^ low_half(base_edata_s52) ^ low_half(base_flip_s52);
   assign packets_sum_s52 = {1'b0, decoded_low_s52[HalfW-1:0]} + (HalfW + 1)'(1);
-  assign bytes_sum_s52 = {1'b0, decoded_low_s52[PairW-1:HalfW]} + {1'b0, op_s52.bytes};
+  assign bytes_sum_s52   = {1'b0, decoded_low_s52[PairW-1:HalfW]} + {1'b0, op_s52.bytes};
 
   always_comb begin
     next_low_s52    = base_low_s52;
@@ -441,16 +441,16 @@ module uaru_counter_bank
   // Carried to stage 53
   logic              packets_carry_s53;
   logic              bytes_carry_s53;
-  logic [PairW-1:0]  base_low_s53;
-  logic [PairW-1:0]  decoded_low_s53;
-  logic [PairW-1:0]  mem_high_s53;
-  logic [WordW-1:0]  base_edata_s53;
+  logic [ PairW-1:0] base_low_s53;
+  logic [ PairW-1:0] decoded_low_s53;
+  logic [ PairW-1:0] mem_high_s53;
+  logic [ WordW-1:0] base_edata_s53;
   logic [CheckW-1:0] base_echeck_s53;
   logic [CheckW-1:0] base_synd_s53;
-  logic [PairW-1:0]  base_flip_high_s53;
+  logic [ PairW-1:0] base_flip_high_s53;
   logic              base_corr_s53;
   logic              base_uncorr_s53;
-  logic [Window:1]   forward_s53;
+  logic [  Window:1] forward_s53;
 
   always_ff @(posedge clk) begin
     if (valid_q[52]) begin
@@ -505,7 +505,7 @@ module uaru_counter_bank
 
   assign decoded_high_s53 = base_high_s53 ^ high_half(base_edata_s53) ^ base_flip_high_s53;
   assign packets_high_s53 = decoded_high_s53[HalfW-1:0] + HalfW'(packets_carry_s53);
-  assign bytes_high_s53 = decoded_high_s53[PairW-1:HalfW] + HalfW'(bytes_carry_s53);
+  assign bytes_high_s53   = decoded_high_s53[PairW-1:HalfW] + HalfW'(bytes_carry_s53);
 
   always_comb begin
     next_high_s53 = base_high_s53;
@@ -554,8 +554,8 @@ module uaru_counter_bank
   assign array_wr_data  = join_halves(result_low_q[54], result_high_q[54]);
   assign array_wr_error = {result_echeck_q[54], result_edata_q[54]};
 
-  logic [CheckW-1:0] base_check_s54;
-  maint_rsp_t        rsp_s54;
+  logic       [CheckW-1:0] base_check_s54;
+  maint_rsp_t              rsp_s54;
 
   uaru_secded_enc #(
       .DataW(WordW)
@@ -602,10 +602,10 @@ module uaru_counter_bank
     ecc_s52 = '0;
     if (valid_q[52] && (base_corr_s52 || base_uncorr_s52) &&
         (op_s52.access == ACCESS_INCREMENT || op_s52.responds)) begin
-      ecc_s52.valid    = 1'b1;
-      ecc_s52.uncorr   = base_uncorr_s52;
-      ecc_s52.mem      = MemId;
-      ecc_s52.addr     = (op_s52.access == ACCESS_INCREMENT) ? MaintAddrW'(op_s52.index) : op_s52.addr;
+      ecc_s52.valid = 1'b1;
+      ecc_s52.uncorr = base_uncorr_s52;
+      ecc_s52.mem = MemId;
+      ecc_s52.addr = (op_s52.access == ACCESS_INCREMENT) ? MaintAddrW'(op_s52.index) : op_s52.addr;
       ecc_s52.syndrome = MaintCheckW'(base_synd_s52);
       if (op_s52.access == ACCESS_INCREMENT) ecc_s52.source = ECC_SRC_LOOKUP;
       else if (op_s52.requester == REQ_SCRUB) ecc_s52.source = ECC_SRC_SCRUB;

@@ -35,27 +35,30 @@ module uaru_counter_exec
     EXEC_DONE
   } exec_state_e;
 
-  exec_state_e state_q;
+  exec_state_e  state_q;
   // Only the counter fields of the payload are read
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_counter_t counter_cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        decode_bad;
-  logic        bad_q;
-  logic        perf_hit;
-  logic        rsp_hit;
-  logic        perf_seen_q;
-  logic        rsp_seen_q;
-  logic        uncorr_q;
-  maint_req_t  req_q;
+  logic         decode_bad;
+  logic         bad_q;
+  logic         perf_hit;
+  logic         rsp_hit;
+  logic         perf_seen_q;
+  logic         rsp_seen_q;
+  logic         uncorr_q;
+  maint_req_t   req_q;
 
   // COMMAND LATCH
   always_ff @(posedge clk) begin
     if (host_stats_start) counter_cmd_q <= cmd_counter_t'(host_exe_cmd.payload);
   end
 
-  assign decode_bad = !mem_is_counter(counter_cmd_q.mem) ||
-      (32'(counter_cmd_q.index) >= mem_depth(counter_cmd_q.mem));
+  assign decode_bad = !mem_is_counter(
+      counter_cmd_q.mem
+  ) || (32'(counter_cmd_q.index) >= mem_depth(
+      counter_cmd_q.mem
+  ));
 
   // SEQUENCE
   assign perf_hit = fabric_req_perf.valid && (fabric_req_perf.requester == REQ_STATS);

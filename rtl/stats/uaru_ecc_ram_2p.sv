@@ -1,28 +1,28 @@
 // SECDED two-port RAM with one read port, one registered write port and an error pattern input.
 module uaru_ecc_ram_2p #(
-    parameter  int unsigned Depth    = 1024,
-    parameter  int unsigned DataW    = 128,
-    localparam int unsigned AddrW    = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned CheckW   = uaru_pkg::ecc_check_bits(DataW),
-    localparam int unsigned CodeW    = CheckW + DataW
+    parameter  int unsigned Depth  = 1024,
+    parameter  int unsigned DataW  = 128,
+    localparam int unsigned AddrW  = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CheckW = uaru_pkg::ecc_check_bits(DataW),
+    localparam int unsigned CodeW  = CheckW + DataW
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
     // read port, decoded in the cycle after the read
-    input  logic                    rd_en,
-    input  logic        [AddrW-1:0] rd_addr,
-    output logic        [DataW-1:0] rd_data,          // stored data bits
-    output logic        [CheckW-1:0] rd_check,        // stored check bits
-    output logic        [CheckW-1:0] rd_syndrome,
-    output logic        [DataW-1:0] rd_data_corrected,
-    output logic                    rd_corrected,
-    output logic                    rd_uncorrectable,
+    input logic rd_en,
+    input logic [AddrW-1:0] rd_addr,
+    output logic [DataW-1:0] rd_data,  // stored data bits
+    output logic [CheckW-1:0] rd_check,  // stored check bits
+    output logic [CheckW-1:0] rd_syndrome,
+    output logic [DataW-1:0] rd_data_corrected,
+    output logic rd_corrected,
+    output logic rd_uncorrectable,
     // write port, stored one cycle after wr_en
-    input  logic                    wr_en,
-    input  logic        [AddrW-1:0] wr_addr,
-    input  logic        [DataW-1:0] wr_data,
-    input  logic        [CodeW-1:0] wr_error,         // XORed into the encoded codeword, check bits on top
-    input  uaru_pkg::init_bus_t     fabric_ram_init   // write a zero codeword at addr while active
+    input logic wr_en,
+    input logic [AddrW-1:0] wr_addr,
+    input logic [DataW-1:0] wr_data,
+    input logic [CodeW-1:0] wr_error,  // XORed into the encoded codeword, check bits on top
+    input uaru_pkg::init_bus_t fabric_ram_init  // write a zero codeword at addr while active
 );
 
   import uaru_pkg::*;

@@ -2,20 +2,20 @@
 module uaru_stats
   import uaru_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        nexthop_output_valid_s50,
+    input logic clk,
+    input logic rst_n,
+    input logic nexthop_output_valid_s50,
     // Only the status and counter fields of the result are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  result_t     nexthop_output_result_s50,
+    input result_t nexthop_output_result_s50,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  slot_t       nexthop_fabric_slot_s50,
-    input  logic [PktLenW-1:0] nexthop_stats_pkt_len_s50,
-    input  maint_head_t fabric_ram_head,
-    input  init_bus_t   fabric_ram_init,
+    input slot_t nexthop_fabric_slot_s50,
+    input logic [PktLenW-1:0] nexthop_stats_pkt_len_s50,
+    input maint_head_t fabric_ram_head,
+    input init_bus_t fabric_ram_init,
     output maint_done_t stats_fabric_done,
-    output maint_rsp_t  stats_fabric_rsp,
-    output ecc_event_t  stats_fabric_ecc [StatsEccPorts]  // rule counters, next-hop counters
+    output maint_rsp_t stats_fabric_rsp,
+    output ecc_event_t stats_fabric_ecc[StatsEccPorts]  // rule counters, next-hop counters
 );
 
   localparam int unsigned HalfW = CounterW / 2;
@@ -27,9 +27,9 @@ module uaru_stats
   end
 
   // INCREMENTS
-  logic                  rule_increment_s50;
-  logic                  nh_increment_s50;
-  logic [HalfW-1:0]      bytes_s50;
+  logic             rule_increment_s50;
+  logic             nh_increment_s50;
+  logic [HalfW-1:0] bytes_s50;
 
   assign rule_increment_s50 = nexthop_output_valid_s50 && nexthop_output_result_s50.acl_hit &&
       nexthop_output_result_s50.acl_count;

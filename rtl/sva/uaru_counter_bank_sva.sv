@@ -3,36 +3,36 @@
 module uaru_counter_bank_sva
   import uaru_pkg::*;
 #(
-    parameter int unsigned Depth = 1024,
-    parameter int unsigned HalfW = 32,
+    parameter  int unsigned Depth  = 1024,
+    parameter  int unsigned HalfW  = 32,
     localparam int unsigned IndexW = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned WordW = 4 * HalfW,
+    localparam int unsigned WordW  = 4 * HalfW,
     localparam int unsigned Window = 5
 ) (
     // A checker watches only some fields of the buses it is given
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                     clk,
-    input logic                     rst_n,
-    input slot_t                    stats_bank_slot_s50,
-    input logic                     stats_bank_increment_s50,
-    input logic        [IndexW-1:0] stats_bank_index_s50,
-    input logic        [ HalfW-1:0] stats_bank_bytes_s50,
-    input maint_head_t              fabric_ram_head,
-    input init_bus_t                fabric_ram_init,
-    input maint_done_t              bank_fabric_done,
-    input maint_rsp_t               bank_fabric_rsp,
-    input ecc_event_t               bank_fabric_ecc,
-    input logic                     maint_hit_s50,
-    input logic                     valid_s50,
-    input logic        [       2:0] access_s50,
-    input logic                     responds_s50,
-    input logic                     writes_s50,
-    input logic                     in_range_s50,
-    input logic        [IndexW-1:0] index_s50,
-    input logic        [      54:51] valid_q,
+    input logic                       clk,
+    input logic                       rst_n,
+    input slot_t                      stats_bank_slot_s50,
+    input logic                       stats_bank_increment_s50,
+    input logic        [  IndexW-1:0] stats_bank_index_s50,
+    input logic        [   HalfW-1:0] stats_bank_bytes_s50,
+    input maint_head_t                fabric_ram_head,
+    input init_bus_t                  fabric_ram_init,
+    input maint_done_t                bank_fabric_done,
+    input maint_rsp_t                 bank_fabric_rsp,
+    input ecc_event_t                 bank_fabric_ecc,
+    input logic                       maint_hit_s50,
+    input logic                       valid_s50,
+    input logic        [         2:0] access_s50,
+    input logic                       responds_s50,
+    input logic                       writes_s50,
+    input logic                       in_range_s50,
+    input logic        [  IndexW-1:0] index_s50,
+    input logic        [       54:51] valid_q,
     input logic        [53+Window:51] writer_q,
-    input logic        [  Window:1] forward_s51,
-    input logic                     array_wr_en
+    input logic        [    Window:1] forward_s51,
+    input logic                       array_wr_en
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -48,17 +48,23 @@ module uaru_counter_bank_sva
 
   // PERFORM RULE
   assert property (@(posedge clk) disable iff (!rst_n)
-    maint_hit_s50 |-> fabric_ram_head.valid && slot_is_bubble(stats_bank_slot_s50));
+    maint_hit_s50 |-> fabric_ram_head.valid && slot_is_bubble(
+      stats_bank_slot_s50
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
     stats_bank_increment_s50 |-> stats_bank_slot_s50.valid && stats_bank_slot_s50.key);
 
   assert property (@(posedge clk) disable iff (!rst_n)
     maint_hit_s50 |=> bank_fabric_done.valid && bank_fabric_done.seq == $past(
-      stats_bank_slot_s50.seq) && bank_fabric_done.key_num == $past(stats_bank_slot_s50.key_num));
+      stats_bank_slot_s50.seq
+  ) && bank_fabric_done.key_num == $past(
+      stats_bank_slot_s50.key_num
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bank_fabric_done.valid |-> $past(maint_hit_s50));
+  assert property (@(posedge clk) disable iff (!rst_n) bank_fabric_done.valid |-> $past(
+      maint_hit_s50
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n) bank_fabric_done.valid |-> !maint_hit_s50);
 
@@ -71,28 +77,26 @@ module uaru_counter_bank_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     !bank_fabric_ecc.valid |-> bank_fabric_ecc == '0);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(valid_s50 && fabric_ram_init.active));
+  assert property (@(posedge clk) disable iff (!rst_n) !(valid_s50 && fabric_ram_init.active));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(array_wr_en && fabric_ram_init.active));
+  assert property (@(posedge clk) disable iff (!rst_n) !(array_wr_en && fabric_ram_init.active));
 
   // Every read gets exactly one response, five cycles after the access
   assert property (@(posedge clk) disable iff (!rst_n)
     maint_hit_s50 && responds_s50 |-> ##RspDelay bank_fabric_rsp.valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bank_fabric_rsp.valid |-> $past(maint_hit_s50 && responds_s50, RspDelay));
+  assert property (@(posedge clk) disable iff (!rst_n) bank_fabric_rsp.valid |-> $past(
+      maint_hit_s50 && responds_s50, RspDelay
+  ));
 
   // PIPELINE
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(forward_s51));
 
   assert property (@(posedge clk) disable iff (!rst_n) writes_s50 |-> valid_s50 && in_range_s50);
 
-  assert property (@(posedge clk) disable iff (!rst_n) writer_q[54:51] == (writer_q[54:51] & valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n) (writer_q[54:51] & ~valid_q) == '0);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    array_wr_en == writer_q[54]);
+  assert property (@(posedge clk) disable iff (!rst_n) array_wr_en == writer_q[54]);
 
   // ---------------------------------------------------------------------------
   // COUNT SHADOW
@@ -109,7 +113,7 @@ module uaru_counter_bank_sva
   logic              expect_s50;
   logic [ WordW-1:0] shadow_next;
   logic [RspDelay:1] expect_q;
-  logic [ WordW-1:0] expect_value_q[1:RspDelay];
+  logic [ WordW-1:0] expect_value_q  [1:RspDelay];
 
   assign watch_start_s50 = valid_s50 && in_range_s50 && !watch_valid_q &&
       (access_s50 == AccessReadClear || access_s50 == AccessWrite);
@@ -123,7 +127,8 @@ module uaru_counter_bank_sva
     unique case (access_s50)
       AccessIncrement: begin
         shadow_next[2*HalfW-1:0] = shadow_q[2*HalfW-1:0] + 1'b1;
-        shadow_next[WordW-1:2*HalfW] = shadow_q[WordW-1:2*HalfW] + (2 * HalfW)'(stats_bank_bytes_s50);
+        shadow_next[WordW-1:2*HalfW] =
+            shadow_q[WordW-1:2*HalfW] + (2 * HalfW)'(stats_bank_bytes_s50);
       end
       AccessReadClear: shadow_next = '0;
       AccessWrite: shadow_next = fabric_ram_head.req.wdata[WordW-1:0];

@@ -33,10 +33,11 @@ module uaru_cpl_stream_sva
   assert property (@(posedge clk) disable iff (!rst_n) seq_cpl_push |-> used_q < reserved_q);
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> used_q != '0);
 
-  // A five-beat read completion always owns the read buffer
+  // A read completion with data beats always owns the read buffer
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_cpl_push && seq_cpl_header.beats != BeatCountW'(1) |->
-      read_reserved_q && seq_cpl_header.opcode == OP_MEM_READ);
+      read_reserved_q && (seq_cpl_header.opcode == OP_MEM_READ ||
+                          seq_cpl_header.opcode == OP_COUNTER_READ));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

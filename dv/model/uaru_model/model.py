@@ -15,6 +15,7 @@ from dataclasses import dataclass, field
 
 from . import secded
 from .codec import Result, bits, flow_hash
+from .counters import COUNTER_DEPTHS, MEM_NH_COUNTER, MEM_RULE_COUNTER, CounterModel
 from .consts import (
     ADDR_BITS,
     FAMILY_IPV4,
@@ -26,6 +27,7 @@ from .consts import (
     MEM_ECMP_MEMBER,
     MEM_NEXT_HOP,
     NUM_BUILT_MEMS,
+    OP_COUNTER_READ,
     OP_ECMP_GROUP,
     OP_ECMP_MEMBER,
     OP_MEM_READ,
@@ -183,8 +185,10 @@ class UaruModel:
     route commands, for tests that plant uncorrectable words.
     """
 
-    def __init__(self, size="full", allow_out_of_memory=False, allow_ecc_error=False):
+    def __init__(self, size="full", allow_out_of_memory=False, allow_ecc_error=False, counters_built=False):
         self.size = size
+        self.counters_built = counters_built
+        self.counters = CounterModel()
         self.allow_out_of_memory = allow_out_of_memory
         self.allow_ecc_error = allow_ecc_error
         self.head = TableState()
@@ -206,6 +210,12 @@ class UaruModel:
         fixed = OPCODE_BEATS.get(cmd.opcode)
         if fixed is None or cmd.beats != fixed or cmd.frame_beats != fixed:
             return ST_BAD_COMMAND, None, False
+        if cmd.opcode == OP_COUNTER_READ and self.counters_built:
+            mem = bits(cmd.payload, 5, 0)
+            index = bits(cmd.payload, 31, 8)
+            if index >= COUNTER_DEPTHS[self.size].get(mem, 0):
+                return ST_BAD_COMMAND, None, False
+            return ST_OK, None, False
         if cmd.opcode in UNBUILT_OPCODES:
             return ST_UNSUPPORTED, None, False
         payload = cmd.payload
@@ -315,10 +325,20 @@ class UaruModel:
 
         # Beats and data
         expected_beats = 5 if (cmd.opcode == OP_MEM_READ and status == ST_OK) else 1
+        if cmd.opcode == OP_COUNTER_READ and status == ST_OK:
+            expected_beats = 2
         if cpl.beats != expected_beats or cpl.frame_beats != expected_beats:
             errors.append(f"completion beats field {cpl.beats}, frame {cpl.frame_beats}, expected {expected_beats}")
         if cmd.opcode == OP_MEM_READ and status == ST_OK and accepted:
             errors += self._check_mem_read(cmd, cpl)
+        elif cmd.opcode == OP_COUNTER_READ and status == ST_OK and accepted:
+            # The value is checked once every key below the commit point is counted
+            if cpl.data:
+                errors.append(f"data {cpl.data:#x}, expected 0")
+            self.counters.read(
+                cpl.commit_point, bits(cmd.payload, 5, 0), bits(cmd.payload, 31, 8), bool(bits(cmd.payload, 32, 32)),
+                cpl.extra, f"command {number} ({cmd})",
+            )
         elif cpl.data:
             errors.append(f"data {cpl.data:#x}, expected 0")
 
@@ -400,6 +420,14 @@ class UaruModel:
         profile write is in flight)."""
         self._move_view(key_num)
         return [self._lookup(key, profile) for profile in self.profiles_for(key.ingress_class, key_num)]
+
+    def account(self, key, key_num, result):
+        """Count the expected result of key number key_num, in key order. Returns errors
+        of counter reads that this settles."""
+        if not self.counters_built:
+            return []
+        depths = COUNTER_DEPTHS[self.size]
+        return self.counters.account(key_num, key, result, depths[MEM_RULE_COUNTER], depths[MEM_NH_COUNTER])
 
     def expected(self, key, key_num):
         """The expected Result of key number key_num (first candidate)."""

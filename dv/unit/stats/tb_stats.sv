@@ -2,18 +2,18 @@
 module tb_stats
   import uaru_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               nexthop_output_valid_s50,
-    input  result_t            nexthop_output_result_s50,
-    input  slot_t              nexthop_fabric_slot_s50,
-    input  logic [PktLenW-1:0] nexthop_stats_pkt_len_s50,
-    input  maint_head_t        fabric_ram_head,
-    input  init_bus_t          fabric_ram_init,
-    output maint_done_t        stats_fabric_done,
-    output maint_rsp_t         stats_fabric_rsp,
-    output ecc_event_t         stats_rule_ecc,
-    output ecc_event_t         stats_nh_ecc
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      nexthop_output_valid_s50,
+    input  result_t                   nexthop_output_result_s50,
+    input  slot_t                     nexthop_fabric_slot_s50,
+    input  logic        [PktLenW-1:0] nexthop_stats_pkt_len_s50,
+    input  maint_head_t               fabric_ram_head,
+    input  init_bus_t                 fabric_ram_init,
+    output maint_done_t               stats_fabric_done,
+    output maint_rsp_t                stats_fabric_rsp,
+    output ecc_event_t                stats_rule_ecc,
+    output ecc_event_t                stats_nh_ecc
 );
 
   ecc_event_t stats_fabric_ecc[StatsEccPorts];
