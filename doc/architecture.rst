@@ -355,6 +355,51 @@ that does not fit its bank completes the insert with OUT_OF_MEMORY and leaves th
 All depths are parameters of the package, so tests can build small (``UARU_SIZE_SMALL``), but the
 shipped build has the sizes above.
 
+Statistics counters
+-------------------
+
+The statistics unit (``uaru_stats``) holds the rule and next-hop counter memories, one
+``uaru_counter_bank`` each. A bank is a 1R1W SECDED memory (``uaru_ecc_ram_2p`` on
+``uaru_sram_2p``, 128 data and 9 check bits) with a read-modify-write pipeline that takes one
+operation per clock from stage 50: the key's increment, or the maintenance access that a bubble
+performs there. The result port never waits for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 50
+     - Perform decision, read of the key's index or of the head's address
+   * - 51
+     - Syndrome of the stored word, compare of the index with the five older writers in flight
+   * - 52
+     - Base word from the array or from the newest older writer of the same index, correction,
+       low 32-bit halves of the packet and byte adds
+   * - 53
+     - High halves with the carries, response word
+   * - 54
+     - Result to the RAM wrapper, which encodes and registers it
+   * - 55
+     - Array write, maintenance response
+
+A write lands in the array at stage 55, so an access at stage 50 does not see the five writers
+ahead of it. Their results are kept until stage 57 (low halves) and 58 (high halves), and the base
+is taken from the newest of them that has the same index. The same counter can therefore be hit in
+every cycle. The forwarding mux feeds the correction and the 32-bit add in the same stage, which
+is the longest path of the unit.
+
+Every writer carries its result as a value, an error pattern of the data bits, an error pattern of
+the check bits and the syndrome of the patterns. The stored codeword is the encoded value XOR the
+patterns. A clean increment has zero patterns, the poisoned word has check pattern 0x003, a read of
+the array yields a check pattern recovered from the syndrome, and a raw write or a flip XORs its own
+pattern and syndrome in. Because the code is linear, a younger access can decode a forwarded word
+from the syndrome alone and never waits for an encoder, and a flip of a word that is still in
+flight sees the word that the older access is about to write.
+
+The COUNTER_READ executor (``uaru_counter_exec``) posts one read, with or without clear, on
+REQ_STATS and completes with the corrected word of the response.
+
 Memory errors
 -------------
 
