@@ -1,1 +1,2 @@
 rtl/sva/uaru_counter_bank_sva.sv
+rtl/sva/uaru_counter_exec_sva.sv

@@ -123,10 +123,8 @@ module uaru_counter_exec
     if (read_capture) stats_cpl_read_data <= MaintDataW'(fabric_req_rsp.rdata[CounterWordW-1:0]);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stats_cpl_read_valid <= 1'b0;
-    else if (stats_cpl_read_valid || read_capture) stats_cpl_read_valid <= read_capture;
-  end
+  // The data is handed over with the completion
+  assign stats_cpl_read_valid = (state_q == EXEC_DONE) && !bad_q && !uncorr_q;
 
   // OUTPUTS
   assign stats_fabric_req_valid = (state_q == EXEC_POST);
