@@ -352,8 +352,13 @@ The proof is bounded. ``abc bmc3`` checks every trace of 24 cycles, which holds 
 window of five forwarded increments, a read and its response several times over. A cover run
 (depth 24) reaches a read with clear that returns three packets counted since a clear, the last one
 in the slot just ahead of the read, so its value came through the forwarding path. An unbounded
-``abc pdr`` run at 4 words with 2-bit halves, and one at the harness size, were still undecided when
-their 600 s limit ran out, so no unbounded result is claimed.
+``abc pdr`` run was still undecided after 600 s at 4 words with 2-bit halves and after 900 s at the
+harness size, so no unbounded result is claimed and the job has no prove task.
+
+The job maps the RAM to flops with ``memory_map -formal``, which makes the run about five times
+faster. With it, a failing run cannot write its counterexample trace and ends as an error, which
+fails the target all the same. Without that line the same run writes the trace.
 
 We checked that the bounded run can fail by removing forwarding from the nearest older access in a
-copy of the bank. The run fails ``a_count`` at step 8.
+copy of the bank. The run fails ``a_count`` at step 8. The bounded run on the shipped bank took
+69 s here.
