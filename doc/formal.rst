@@ -355,10 +355,9 @@ in the slot just ahead of the read, so its value came through the forwarding pat
 ``abc pdr`` run was still undecided after 600 s at 4 words with 2-bit halves and after 900 s at the
 harness size, so no unbounded result is claimed and the job has no prove task.
 
-The job maps the RAM to flops with ``memory_map -formal``, which makes the run about five times
-faster. With it, a failing run cannot write its counterexample trace and ends as an error, which
+The job maps the RAM to flops with ``memory_map -formal``. With it the 24-step run took 69 s here,
+and without it a run had reached only step 20 after 240 s, on a machine loaded by other jobs. With it, a failing run cannot write its counterexample trace and ends as an error, which
 fails the target all the same. Without that line the same run writes the trace.
 
 We checked that the bounded run can fail by removing forwarding from the nearest older access in a
-copy of the bank. The run fails ``a_count`` at step 8. The bounded run on the shipped bank took
-69 s here.
+copy of the bank. The run fails ``a_count`` at step 8.
