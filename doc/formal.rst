@@ -349,15 +349,16 @@ The same shadow check is the last property of ``uaru_counter_bank_sva``, which V
 the unit test of the statistics unit and in the top-level build.
 
 The proof is bounded. ``abc bmc3`` checks every trace of 24 cycles, which holds a clear, a full
-window of five forwarded increments, a read and its response several times over. A cover run
+window of five forwarded increments, a read and its response twice over. A cover run
 (depth 24) reaches a read with clear that returns three packets counted since a clear, the last one
 in the slot just ahead of the read, so its value came through the forwarding path. An unbounded
 ``abc pdr`` run was still undecided after 600 s at 4 words with 2-bit halves and after 900 s at the
 harness size, so no unbounded result is claimed and the job has no prove task.
 
 The job maps the RAM to flops with ``memory_map -formal``. With it the 24-step run took 69 s here,
-and without it a run had reached only step 20 after 240 s, on a machine loaded by other jobs. With it, a failing run cannot write its counterexample trace and ends as an error, which
-fails the target all the same. Without that line the same run writes the trace.
+and without it a run had reached only step 20 after 240 s, on a machine loaded by other jobs. With
+that line a failing run cannot write its counterexample trace and ends as an error, which fails the
+target all the same. Without it the same run writes the trace.
 
 We checked that the bounded run can fail by removing forwarding from the nearest older access in a
 copy of the bank. The run fails ``a_count`` at step 8.
