@@ -1,5 +1,6 @@
 """Next-hop counters under route traffic: reads during traffic, reads with clear, the
-same counter hit by every key, and totals against the model."""
+same counter hit by every key, and totals against the model. Then raw access to a counter
+word and a poisoned word under traffic."""
 
 import os
 
@@ -7,12 +8,14 @@ import cocotb
 
 from builder import KeyMaker, TableLoader, random_plan
 from env import UaruEnv, ready_bursts, ready_random
-from uaru_model import Command, nh_write
-from uaru_model.consts import OP_COUNTER_READ, RES_FORWARD, ST_BAD_COMMAND, ST_OK
+from uaru_model import Command, mem_read, mem_write, nh_write, secded
+from uaru_model.consts import OP_COUNTER_READ, RES_FORWARD, ST_BAD_COMMAND, ST_ECC_ERROR, ST_OK
 
 VRFS = [0, 3, 17]
 MEM_RULE_COUNTER = 42
 MEM_NH_COUNTER = 43
+WORD_BITS = 128
+POISON_CHECK = 0x003
 
 SCALE = {
     "full": dict(prefixes=300, next_hops=128, groups=20, keys=6000, reads=60),
@@ -87,7 +90,7 @@ async def test_counters(dut):
     sb.check_ready()
     for text in counters.settle(sb.keys_accepted):
         sb.error(text)
-    env.finish()
+    assert not sb.errors, f"{len(sb.errors)} scoreboard errors, first: {sb.errors[0]}"
 
     statuses = [record.completion.status for record in reads + records + again]
     assert all(status == ST_OK for status in statuses), statuses
@@ -100,3 +103,44 @@ async def test_counters(dut):
                  counters.reads_checked, sb.keys_accepted, forwarded, total)
     assert total == forwarded, (total, forwarded)
     assert again[0].completion.extra == 0
+    checked_before = counters.reads_checked
+
+    # Raw access: a cleared word reads as the zero codeword, and a written value counts on
+    (cleared,) = await env.run_commands([mem_read(MEM_NH_COUNTER, hot.index, tag=tag)])
+    assert cleared.completion.status == ST_OK and cleared.completion.extra == 0
+    assert cleared.completion.mem_read_fields()[0] == 0
+    start = (((1 << 64) - 3) << 64) | ((1 << 32) - 2)  # bytes and packets near a carry
+    await env.run_commands([mem_write(MEM_NH_COUNTER, hot.index, start, tag=tag + 1)])
+    maker.aim_at([hot], 1.0)
+    env.send_keys(maker() for _ in range(200))
+    await env.clocks(100)
+    mid = await env.run_commands([counter_read(MEM_NH_COUNTER, hot.index, tag=tag + 2)])
+    await env.drain()
+
+    # A double-bit error stays poisoned under increments until a read with clear
+    poison = start ^ 1
+    check = secded.encode(start, WORD_BITS) ^ 0x4  # data bit 0 and check bit 2
+    await env.run_commands([mem_write(MEM_NH_COUNTER, hot.index, poison, check=check, encode=False, tag=tag + 3)])
+    env.send_keys(maker() for _ in range(100))
+    await env.drain()
+    poisoned = await env.run_commands([
+        mem_read(MEM_NH_COUNTER, hot.index, tag=tag + 4),
+        counter_read(MEM_NH_COUNTER, hot.index, tag=tag + 5),
+        counter_read(MEM_NH_COUNTER, hot.index, clear=True, tag=tag + 6),
+    ])
+    env.send_keys(maker() for _ in range(50))
+    await env.drain()
+    restored = await env.run_commands([counter_read(MEM_NH_COUNTER, hot.index, clear=True, tag=tag + 7)])
+    await env.drain()
+    sb.check_ready()
+    for text in counters.settle(sb.keys_accepted):
+        sb.error(text)
+    env.finish()
+
+    raw, plain, clear = (record.completion for record in poisoned)
+    assert (raw.status, raw.extra, raw.mem_read_fields()[0]) == (ST_OK, 0, POISON_CHECK), raw
+    assert raw.mem_read_fields()[3] == 1
+    assert (plain.status, clear.status) == (ST_ECC_ERROR, ST_ECC_ERROR)
+    assert mid[0].completion.status == ST_OK and restored[0].completion.status == ST_OK
+    assert restored[0].completion.extra & ((1 << 64) - 1) == 50
+    assert counters.reads_checked == checked_before + 4, (counters.reads_checked, checked_before)

@@ -4,17 +4,23 @@ A result with status FORWARD adds one packet and the key's pkt_len to its next h
 counter, and a result with acl_hit and acl_count adds the same to its rule's counter.
 COUNTER_READ returns the counter over every key numbered below its commit point since the
 last read with clear, and a read with clear restarts it from there. Counters wrap modulo
-2**64.
+2**64. MEM_WRITE of a counter word sets the counter at its commit point. A word written with an
+uncorrectable codeword is poisoned: increments leave it poisoned, COUNTER_READ completes with
+ECC_ERROR, and a read with clear or a clean MEM_WRITE restores it. Poison depends on commands only,
+so it is kept in command order.
 """
 
 from collections import deque
 from dataclasses import dataclass
+
+from . import secded
 
 from .consts import RES_FORWARD
 
 MEM_RULE_COUNTER = 42
 MEM_NH_COUNTER = 43
 COUNTER_MASK = (1 << 64) - 1
+COUNTER_WORD_BITS = 128
 COUNTER_DEPTHS = {
     "full": {MEM_RULE_COUNTER: 16384, MEM_NH_COUNTER: 65536},
     "small": {MEM_RULE_COUNTER: 256, MEM_NH_COUNTER: 1024},
@@ -22,7 +28,9 @@ COUNTER_DEPTHS = {
 
 
 @dataclass
-class CounterRead:
+class CounterEvent:
+    """A read (checked against the count) or a write (sets it), at its commit point."""
+
     commit_point: int
     mem: int
     index: int
@@ -30,20 +38,43 @@ class CounterRead:
     packets: int
     nbytes: int
     text: str
+    check: bool = True
+    write: bool = False
 
 
 class CounterModel:
     def __init__(self):
         self.counts = {}  # (mem, index) -> (packets, bytes)
-        self.pending = deque()  # reads in commit point order
+        self.pending = deque()  # events in commit point order
+        self.poisoned = set()  # (mem, index), in command order
         self.keys_counted = 0
         self.reads_checked = 0
 
-    def read(self, commit_point, mem, index, clear, data, text):
-        """Record a COUNTER_READ that completed OK with counter word data."""
+    def read(self, commit_point, mem, index, clear, data, text, check=True):
+        """Record a COUNTER_READ. data is the counter word of an OK read. Without check
+        (an ECC_ERROR read) only its clear takes effect."""
+        if clear:
+            self.poisoned.discard((mem, index))
         self.pending.append(
-            CounterRead(commit_point, mem, index, clear, data & COUNTER_MASK, (data >> 64) & COUNTER_MASK, text)
+            CounterEvent(commit_point, mem, index, clear, data & COUNTER_MASK, (data >> 64) & COUNTER_MASK, text, check)
         )
+
+    def write(self, commit_point, mem, index, data, check, text):
+        """Record a MEM_WRITE of a counter word with its stored check bits."""
+        value, _, _, uncorrectable = secded.decode(data, check, COUNTER_WORD_BITS)
+        if uncorrectable:
+            self.poisoned.add((mem, index))
+            value = 0
+        else:
+            self.poisoned.discard((mem, index))
+        self.pending.append(
+            CounterEvent(
+                commit_point, mem, index, False, value & COUNTER_MASK, (value >> 64) & COUNTER_MASK, text, False, True
+            )
+        )
+
+    def is_poisoned(self, mem, index):
+        return (mem, index) in self.poisoned
 
     def _add(self, mem, index, length):
         packets, nbytes = self.counts.get((mem, index), (0, 0))
@@ -54,8 +85,11 @@ class CounterModel:
         errors = []
         while self.pending and self.pending[0].commit_point <= keys_counted:
             read = self.pending.popleft()
+            if read.write:
+                self.counts[(read.mem, read.index)] = (read.packets, read.nbytes)
+                continue
             want = self.counts.get((read.mem, read.index), (0, 0))
-            if (read.packets, read.nbytes) != want:
+            if read.check and (read.packets, read.nbytes) != want:
                 errors.append(
                     f"{read.text} at commit point {read.commit_point} returned {read.packets} packets and "
                     f"{read.nbytes} bytes, expected {want[0]} and {want[1]}"

@@ -215,7 +215,9 @@ class UaruModel:
             index = bits(cmd.payload, 31, 8)
             if index >= COUNTER_DEPTHS[self.size].get(mem, 0):
                 return ST_BAD_COMMAND, None, False
-            return ST_OK, None, False
+            if self.counters.is_poisoned(mem, index):
+                return ST_ECC_ERROR, None, bool(bits(cmd.payload, 32, 32))
+            return ST_OK, None, bool(bits(cmd.payload, 32, 32))
         if cmd.opcode in UNBUILT_OPCODES:
             return ST_UNSUPPORTED, None, False
         payload = cmd.payload
@@ -267,6 +269,13 @@ class UaruModel:
             return ST_OK, ("word", MEM_ECMP_MEMBER, slot, member, secded.encode(member, 16)), True
 
         # Raw memory access
+        if cmd.opcode in (OP_MEM_READ, OP_MEM_WRITE) and self.counters_built:
+            mem = bits(payload, 5, 0)
+            addr = bits(payload, 31, 8)
+            if mem in COUNTER_DEPTHS[self.size]:
+                if addr >= COUNTER_DEPTHS[self.size][mem]:
+                    return ST_BAD_COMMAND, None, False
+                return ST_OK, None, cmd.opcode == OP_MEM_WRITE
         if cmd.opcode in (OP_MEM_READ, OP_MEM_WRITE):
             mem = bits(payload, 5, 0)
             addr = bits(payload, 31, 8)
@@ -331,13 +340,13 @@ class UaruModel:
             errors.append(f"completion beats field {cpl.beats}, frame {cpl.frame_beats}, expected {expected_beats}")
         if cmd.opcode == OP_MEM_READ and status == ST_OK and accepted:
             errors += self._check_mem_read(cmd, cpl)
-        elif cmd.opcode == OP_COUNTER_READ and status == ST_OK and accepted:
+        elif cmd.opcode == OP_COUNTER_READ and status in (ST_OK, ST_ECC_ERROR) and accepted:
             # The value is checked once every key below the commit point is counted
             if cpl.data:
                 errors.append(f"data {cpl.data:#x}, expected 0")
             self.counters.read(
                 cpl.commit_point, bits(cmd.payload, 5, 0), bits(cmd.payload, 31, 8), bool(bits(cmd.payload, 32, 32)),
-                cpl.extra, f"command {number} ({cmd})",
+                cpl.extra, f"command {number} ({cmd})", check=status == ST_OK,
             )
         elif cpl.data:
             errors.append(f"data {cpl.data:#x}, expected 0")
@@ -349,6 +358,13 @@ class UaruModel:
             if cpl.commit_point < self.last_commit_point:
                 errors.append(f"commit point {cpl.commit_point} below an earlier one ({self.last_commit_point})")
             self.last_commit_point = max(self.last_commit_point, cpl.commit_point)
+
+        # Counter word written by MEM_WRITE
+        mem = bits(cmd.payload, 5, 0)
+        if cmd.opcode == OP_MEM_WRITE and writes and self.counters_built and mem in COUNTER_DEPTHS[self.size]:
+            data = bits(cmd.payload, 96 + 127, 96)
+            stored = secded.encode(data, 128) if bits(cmd.payload, 48, 48) else bits(cmd.payload, 40, 32)
+            self.counters.write(cpl.commit_point, mem, bits(cmd.payload, 31, 8), data, stored, f"command {number} ({cmd})")
 
         # Table change
         if writes and operation is not None:
@@ -362,7 +378,7 @@ class UaruModel:
         errors = []
         mem = bits(cmd.payload, 5, 0)
         addr = bits(cmd.payload, 31, 8)
-        width = mem_data_bits(mem)
+        width = 128 if (self.counters_built and mem in COUNTER_DEPTHS[self.size]) else mem_data_bits(mem)
         stored_check, syndrome, corrected, uncorrectable = cpl.mem_read_fields()
         if cpl.extra >> width:
             errors.append(f"MEM_READ data above bit {width - 1} is not zero")
