@@ -7,3 +7,4 @@
 -f rtl/sva_acl.f
 rtl/sva/uaru_result_path_sva.sv
 -f rtl/sva_scrub.f
+-f rtl/sva_stats.f

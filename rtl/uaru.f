@@ -7,4 +7,5 @@ rtl/pkg/uaru_pkg.sv
 -f rtl/update.f
 -f rtl/acl.f
 -f rtl/scrub.f
+-f rtl/stats.f
 rtl/top/uaru_top.sv
