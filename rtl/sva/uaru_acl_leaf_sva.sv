@@ -1,0 +1,91 @@
+// Assertions on the ACL leaf matcher.
+// Reset is sampled by the clocked disable conditions as well as by the design's flops
+/* verilator lint_off SYNCASYNCNET */
+module uaru_acl_leaf_sva
+  import uaru_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    // Only the slot, family, apply, error, leaf and mask are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input acl_walk_out_t                walk_leaf_req_s31,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [AclLanes-1:0] lane_read_s31,
+    input logic          [AclLanes-1:0] lane_done_valid,
+    input logic                         valid_s39,
+    input acl_out_t                     leaf_nexthop_acl_s40
+);
+
+  localparam int unsigned Depth = StageAclOut - 1 - StageAclLane;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [AclLanes-1:0] lane_in_mask;
+  logic                key_read;
+
+  always_comb begin
+    for (int lane = 0; lane < AclLanes; lane++) begin
+      lane_in_mask[lane] = (walk_leaf_req_s31.key.family == FAMILY_IPV6) ?
+          walk_leaf_req_s31.slot_mask[lane] : |walk_leaf_req_s31.slot_mask[2*lane+:2];
+    end
+  end
+
+  assign key_read = walk_leaf_req_s31.key.slot.valid && walk_leaf_req_s31.key.slot.key &&
+      walk_leaf_req_s31.apply && !walk_leaf_req_s31.error && walk_leaf_req_s31.leaf;
+
+  // LANE READS
+  a_read_only_leaf_keys :
+  assert property (|lane_read_s31 |-> key_read);
+  a_read_exactly_masked_lanes :
+  assert property (key_read |-> lane_read_s31 == lane_in_mask);
+  a_one_performer :
+  assert property ($onehot0(lane_done_valid));
+
+  // SLOTS
+  // The delay check waits until every stage has been filled since reset
+  logic [3:0] warm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= '0;
+    else if (warm != 4'(Depth)) warm <= warm + 4'd1;
+  end
+
+  a_slot_delay :
+  assert property (warm == 4'(Depth) |-> valid_s39 == $past(
+      walk_leaf_req_s31.key.slot.valid, Depth
+  ));
+
+  // RESULT
+  a_hit_needs_apply :
+  assert property (leaf_nexthop_acl_s40.hit |-> leaf_nexthop_acl_s40.apply
+      && !leaf_nexthop_acl_s40.error);
+  a_rule_id_needs_hit :
+  assert property (!leaf_nexthop_acl_s40.hit |-> leaf_nexthop_acl_s40.rule_id == '0);
+  a_no_action_without_apply :
+  assert property (!leaf_nexthop_acl_s40.apply |-> leaf_nexthop_acl_s40.action == '0);
+  a_walk_error_kept :
+  assert property (walk_leaf_req_s31.key.slot.valid && walk_leaf_req_s31.key.slot.key
+      && walk_leaf_req_s31.error |-> ##9 leaf_nexthop_acl_s40.error);
+
+endmodule
+
+bind uaru_acl_leaf uaru_acl_leaf_sva u_acl_leaf_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .walk_leaf_req_s31(walk_leaf_req_s31),
+    .lane_read_s31(lane_read_s31),
+    .lane_done_valid({
+      lane_done[7].valid,
+      lane_done[6].valid,
+      lane_done[5].valid,
+      lane_done[4].valid,
+      lane_done[3].valid,
+      lane_done[2].valid,
+      lane_done[1].valid,
+      lane_done[0].valid
+    }),
+    .valid_s39(valid_q[39]),
+    .leaf_nexthop_acl_s40(leaf_nexthop_acl_s40)
+);

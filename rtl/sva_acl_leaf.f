@@ -1,0 +1,1 @@
+rtl/sva/uaru_acl_leaf_sva.sv
