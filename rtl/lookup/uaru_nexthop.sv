@@ -2,20 +2,22 @@
 module uaru_nexthop
   import uaru_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
-    // Family and packet length are for the counters
+    input  logic                      clk,
+    input  logic                      rst_n,
+    // The family is not needed past the route lookup
     /* verilator lint_off UNUSEDSIGNAL */
-    input  route_out_t  route_nexthop_out_s40,
+    input  route_out_t                route_nexthop_out_s40,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  maint_head_t fabric_ram_head,
-    input  init_bus_t   fabric_ram_init,
-    output maint_done_t nexthop_fabric_done,
-    output maint_rsp_t  nexthop_fabric_rsp,
-    output ecc_event_t  nexthop_fabric_ecc       [3],
-    output logic        nexthop_output_valid_s50,
-    output result_t     nexthop_output_result_s50,
-    output slot_t       nexthop_fabric_slot_s50
+    input  acl_out_t                  leaf_nexthop_acl_s40,
+    input  maint_head_t               fabric_ram_head,
+    input  init_bus_t                 fabric_ram_init,
+    output maint_done_t               nexthop_fabric_done,
+    output maint_rsp_t                nexthop_fabric_rsp,
+    output ecc_event_t                nexthop_fabric_ecc       [3],
+    output logic                      nexthop_output_valid_s50,
+    output result_t                   nexthop_output_result_s50,
+    output logic        [PktLenW-1:0] nexthop_stats_pkt_len_s50,
+    output slot_t                     nexthop_fabric_slot_s50
 );
 
   localparam int unsigned GroupAddrW = $clog2(EcmpGroupDepth);
@@ -32,6 +34,11 @@ module uaru_nexthop
     logic [KeyNumW-1:0]     key_num;
     logic [TagW-1:0]        tag;
     logic [HashW-1:0]       flow_hash;
+    logic [PktLenW-1:0]     pkt_len;
+    logic [QosW-1:0]        qos;
+    logic                   acl_hit;
+    logic                   acl_count;
+    logic [RuleIdW-1:0]     rule_id;
     route_source_e          source;
     logic [PrefixLenW-1:0]  match_len;
     result_status_e         status;
@@ -113,28 +120,53 @@ module uaru_nexthop
   // ---------------------------------------------------------------------------
   // STAGE 40: MERGE
   // ---------------------------------------------------------------------------
+  // Errors from either path come first, then deny, then redirect, then the
+  // route. A route error counts only when the route lookup ran.
   record_t merge_s40;
+  /* verilator lint_off UNUSEDSIGNAL */
+  route_out_t route_s40;  // family
+  /* verilator lint_on UNUSEDSIGNAL */
+  acl_out_t acl_s40;
+  route_res_t target_s40;
+  logic acl_deny_s40;
+  logic acl_redirect_s40;
+  logic acl_rule_s40;
+
+  assign route_s40 = route_nexthop_out_s40;
+  assign acl_s40 = leaf_nexthop_acl_s40;
+  assign acl_deny_s40 = acl_s40.apply && acl_s40.action.deny;
+  assign acl_redirect_s40 = acl_s40.apply && acl_s40.action.redirect;
+  assign acl_rule_s40 = acl_s40.apply && acl_s40.hit;
 
   always_comb begin
-    merge_s40.key = route_nexthop_out_s40.slot.key;
-    merge_s40.seq = route_nexthop_out_s40.slot.seq;
-    merge_s40.key_num = route_nexthop_out_s40.slot.key_num;
-    merge_s40.tag = route_nexthop_out_s40.tag;
-    merge_s40.flow_hash = route_nexthop_out_s40.flow_hash;
-    merge_s40.source = route_nexthop_out_s40.source;
-    merge_s40.match_len = route_nexthop_out_s40.match_len;
-    merge_s40.status = RES_FORWARD;
-    merge_s40.ecmp = route_nexthop_out_s40.result.kind == RES_KIND_ECMP;
-    merge_s40.next_hop = route_nexthop_out_s40.result.index;
+    target_s40 = route_s40.result;
+    if (acl_redirect_s40) target_s40 = acl_s40.action.target;
 
-    if (!route_nexthop_out_s40.route_enable) begin
-      merge_s40.status = RES_BYPASS;
-    end else if (route_nexthop_out_s40.lookup_error) begin
+    merge_s40.key = route_s40.slot.key;
+    merge_s40.seq = route_s40.slot.seq;
+    merge_s40.key_num = route_s40.slot.key_num;
+    merge_s40.tag = route_s40.tag;
+    merge_s40.flow_hash = route_s40.flow_hash;
+    merge_s40.pkt_len = route_s40.pkt_len;
+    merge_s40.qos = acl_s40.apply ? acl_s40.action.qos : '0;
+    merge_s40.acl_hit = acl_rule_s40;
+    merge_s40.acl_count = acl_rule_s40 && acl_s40.action.count;
+    merge_s40.rule_id = acl_rule_s40 ? acl_s40.rule_id : '0;
+    merge_s40.source = acl_redirect_s40 ? SRC_REDIRECT : route_s40.source;
+    merge_s40.match_len = acl_redirect_s40 ? '0 : route_s40.match_len;
+    merge_s40.status = RES_FORWARD;
+    merge_s40.ecmp = target_s40.kind == RES_KIND_ECMP;
+    merge_s40.next_hop = target_s40.index;
+
+    if (acl_s40.error || (route_s40.route_enable && route_s40.lookup_error)) begin
       merge_s40.status = RES_LOOKUP_ERROR;
-    end else if (!route_nexthop_out_s40.hit) begin
+    end else if (acl_deny_s40) begin
+      merge_s40.status = RES_DENY;
+    end else if (!acl_redirect_s40 && !route_s40.route_enable) begin
+      merge_s40.status = RES_BYPASS;
+    end else if (!acl_redirect_s40 && !route_s40.hit) begin
       merge_s40.status = RES_NO_ROUTE;
-    end else if (route_nexthop_out_s40.result.kind != RES_KIND_NEXT_HOP &&
-                 route_nexthop_out_s40.result.kind != RES_KIND_ECMP) begin
+    end else if (target_s40.kind != RES_KIND_NEXT_HOP && target_s40.kind != RES_KIND_ECMP) begin
       // A route kind that no command writes is treated like a failed read
       merge_s40.status = RES_LOOKUP_ERROR;
     end
@@ -347,6 +379,10 @@ module uaru_nexthop
     result_s49.status = record_s49.status;
     result_s49.source = record_s49.source;
     result_s49.match_len = record_s49.match_len;
+    result_s49.qos = record_s49.qos;
+    result_s49.acl_hit = record_s49.acl_hit;
+    result_s49.acl_count = record_s49.acl_count;
+    result_s49.rule_id = record_s49.rule_id;
     if (forward_s49) begin
       result_s49.next_hop = record_s49.next_hop;
       result_s49.egress_port = next_hop_s49.egress_port;
@@ -355,8 +391,14 @@ module uaru_nexthop
       result_s49.punt = next_hop_s49.punt;
     end else if (record_s49.status == RES_FORWARD) begin
       result_s49.status = RES_LOOKUP_ERROR;
-      result_s49.source = SRC_NONE;
-      result_s49.match_len = '0;
+    end
+
+    // A lookup error keeps only the tag and the hash
+    if (result_s49.status == RES_LOOKUP_ERROR) begin
+      result_s49 = '0;
+      result_s49.tag = record_s49.tag;
+      result_s49.flow_hash = record_s49.flow_hash;
+      result_s49.status = RES_LOOKUP_ERROR;
     end
   end
 
@@ -370,6 +412,7 @@ module uaru_nexthop
   always_ff @(posedge clk) begin
     if (valid_q[49]) begin
       nexthop_output_result_s50 <= result_s49;
+      nexthop_stats_pkt_len_s50 <= record_s49.pkt_len;
       slot_s50 <= '{
           valid: 1'b1,
           key: record_s49.key,

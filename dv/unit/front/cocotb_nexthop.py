@@ -1,4 +1,4 @@
-"""Next-hop unit: merge, ECMP member select, next-hop read and result format.
+"""Next-hop unit: route and ACL merge, ECMP member select, next-hop read and result format.
 
 Tables are loaded by emulated maintenance accesses, each performed by a bubble
 at the memory's own stage, and the model applies a write to the keys behind
@@ -20,6 +20,7 @@ STAGE = {S.MEM_ECMP_GROUP: 41, S.MEM_ECMP_MEMBER: 45, S.MEM_NEXT_HOP: 47}
 ECC_PORT = {S.MEM_ECMP_GROUP: "ecc_group", S.MEM_ECMP_MEMBER: "ecc_member", S.MEM_NEXT_HOP: "ecc_next_hop"}
 INPUT_STAGE = 40
 OUTPUT_STAGE = 50
+ACL_FIELDS = [name for name, _ in S.ACL_OUT]
 
 
 def ecmp_slot(flow_hash, slot_base, slot_count):
@@ -59,6 +60,8 @@ class Bench:
         self.expected_ecc = {}  # (cycle, port) -> (mem, addr, uncorr)
         self.results = 0
         self.status_count = {}
+        self.redirects = 0
+        self.rule_hits = 0
         self.performed = 0
         self.ecc_seen = 0
 
@@ -67,6 +70,7 @@ class Bench:
         Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
         dut.route_nexthop_out_s40.value = 0
+        dut.leaf_nexthop_acl_s40.value = 0
         dut.fabric_ram_head.value = 0
         dut.fabric_ram_init.value = 0
         await ClockCycles(dut.clk, 5)
@@ -119,9 +123,16 @@ class Bench:
         return fields
 
     def expected(self, fields, order):
+        """Result of one key from the Results and ACL sections of the specification."""
+        acl = {name: fields.get("acl_" + name, 0) for name in ACL_FIELDS}
+        applied = acl["apply"]
+        rule = applied and acl["hit"]
         result = dict(tag=fields["tag"], flow_hash=fields["flow_hash"], status=S.RES_FORWARD,
                       source=fields["source"], match_len=fields["match_len"], next_hop=0,
-                      egress_port=0, rewrite_idx=0, drop=0, punt=0)
+                      egress_port=0, rewrite_idx=0, drop=0, punt=0,
+                      qos=acl["qos"] if applied else 0, acl_hit=int(bool(rule)),
+                      acl_count=int(bool(rule and acl["count"])),
+                      rule_id=acl["rule_id"] if rule else 0, reserved_86=0, reserved_23=0)
         reads = []
 
         def fail(status, keep_route=False):
@@ -129,18 +140,26 @@ class Bench:
             if not keep_route:
                 result["source"] = S.SRC_NONE
                 result["match_len"] = 0
+            if status == S.RES_LOOKUP_ERROR:
+                result.update(qos=0, acl_hit=0, acl_count=0, rule_id=0)
             return result, reads
 
-        if not fields["route_enable"]:
-            return fail(S.RES_BYPASS)
-        if fields["lookup_error"]:
+        kind, index = fields["kind"], fields["index"]
+        if acl["error"] or (fields["route_enable"] and fields["lookup_error"]):
             return fail(S.RES_LOOKUP_ERROR)
-        if not fields["hit"]:
-            return fail(S.RES_NO_ROUTE)
-        if fields["kind"] not in (S.KIND_NEXT_HOP, S.KIND_ECMP):
+        if applied and acl["deny"]:
+            return fail(S.RES_DENY)
+        if applied and acl["redirect"]:
+            kind, index = acl["target_kind"], acl["target_index"]
+            result.update(source=S.SRC_REDIRECT, match_len=0)
+        else:
+            if not fields["route_enable"]:
+                return fail(S.RES_BYPASS)
+            if not fields["hit"]:
+                return fail(S.RES_NO_ROUTE)
+        if kind not in (S.KIND_NEXT_HOP, S.KIND_ECMP):
             return fail(S.RES_LOOKUP_ERROR)
-        index = fields["index"]
-        if fields["kind"] == S.KIND_ECMP:
+        if kind == S.KIND_ECMP:
             group_addr = (index & 0xFFF) % DEPTH[S.MEM_ECMP_GROUP]
             word, error = self.table.read(S.MEM_ECMP_GROUP, group_addr, order)
             reads.append((S.MEM_ECMP_GROUP, group_addr, error))
@@ -163,6 +182,37 @@ class Bench:
         result.update(next_hop=index, egress_port=word & 0xFF, rewrite_idx=(word >> 8) & 0xFFFF,
                       drop=(word >> 24) & 1, punt=(word >> 25) & 1)
         return result, reads
+
+    def random_acl(self, ecmp_groups, next_hops):
+        """A leaf matcher record as the leaf can send it: a hit only with apply and no error,
+        no action without apply, rule id zero without a hit."""
+        rng = self.rng
+        if rng.random() < 0.2:
+            return {}
+        acl = dict(acl_apply=1)
+        if rng.random() < 0.08:
+            acl.update(acl_error=1, acl_apply=rng.getrandbits(1))
+        elif rng.random() < 0.6:
+            acl.update(acl_hit=1, acl_rule_id=rng.getrandbits(14))
+        if not acl["acl_apply"]:
+            return acl
+        acl.update(acl_qos=rng.getrandbits(4), acl_count=rng.getrandbits(1))
+        roll = rng.random()
+        if roll < 0.25:
+            acl.update(acl_deny=1, acl_redirect=rng.getrandbits(1))
+        elif roll < 0.6:
+            acl["acl_redirect"] = 1
+            target = rng.random()
+            if target < 0.45:
+                acl.update(acl_target_kind=S.KIND_NEXT_HOP, acl_target_index=rng.choice(next_hops))
+            elif target < 0.95:
+                acl.update(acl_target_kind=S.KIND_ECMP, acl_target_index=rng.choice(ecmp_groups))
+            else:
+                acl.update(acl_target_kind=rng.choice([2, 3]), acl_target_index=rng.getrandbits(16))
+        elif roll < 0.7:
+            # a target without the redirect bit is ignored
+            acl.update(acl_target_kind=S.KIND_ECMP, acl_target_index=rng.choice(ecmp_groups))
+        return acl
 
     async def run(self, cycles, key_prob, bubble_prob, key_source):
         for _ in range(cycles):
@@ -201,7 +251,10 @@ class Bench:
             self.next_seq = (self.next_seq + 1) & 0xFFFF
         record = dict(slot)
         record.update(fields or {})
-        dut.route_nexthop_out_s40.value = S.pack(S.ROUTE_OUT, **record)
+        route = {name: value for name, value in record.items() if not name.startswith("acl_")}
+        acl = {name[4:]: value for name, value in record.items() if name.startswith("acl_")}
+        dut.route_nexthop_out_s40.value = S.pack(S.ROUTE_OUT, **route)
+        dut.leaf_nexthop_acl_s40.value = S.pack(S.ACL_OUT, **acl)
         self.sent[cycle] = record
         if self.ops:
             op = self.ops[0]
@@ -286,10 +339,12 @@ class Bench:
         for name, value in expected.items():
             assert result[name] == value, (
                 f"cycle {cycle}: {name} {result[name]:#x} expected {value:#x} for {sent}")
-        for name in ("acl_hit", "acl_count", "qos", "rule_id", "reserved_86", "reserved_23"):
-            assert result[name] == 0
+        pkt_len = int(dut.nexthop_stats_pkt_len_s50.value)
+        assert pkt_len == sent["pkt_len"], f"cycle {cycle}: pkt_len {pkt_len:#x} at the counters"
         self.results += 1
         self.status_count[result["status"]] = self.status_count.get(result["status"], 0) + 1
+        self.redirects += result["source"] == S.SRC_REDIRECT
+        self.rule_hits += result["acl_count"]
 
 
 def schedule_events(bench, fields, order):
@@ -380,6 +435,27 @@ async def test_ecc_errors(dut):
     await bench.start()
     groups, next_hops = await load_tables(bench, groups=8)
     rng = bench.rng
+    flipped = await plant_errors(bench, groups, next_hops)
+
+    def key_source():
+        fields = bench.random_key(groups, next_hops)
+        if rng.random() < 0.5:
+            aim_at(fields, rng.choice(flipped), groups)
+        schedule_events(bench, fields, bench.cycle + 1)
+        return fields
+
+    await bench.run(2000, 0.9, 0.05, key_source)
+    await bench.idle_until_done()
+    assert not bench.expected_ecc, f"{len(bench.expected_ecc)} ECC events missing"
+    dut._log.info("%d results by status %s, %d ECC events", bench.results, bench.status_count,
+                  bench.ecc_seen)
+    assert bench.status_count.get(S.RES_LOOKUP_ERROR, 0) > 100
+    assert bench.ecc_seen > 200
+
+
+async def plant_errors(bench, groups, next_hops):
+    """One single-bit and one double-bit word in each memory, on words that keys use."""
+    rng = bench.rng
     flipped = []
     for mem in DEPTH:
         for double in (False, True):
@@ -395,25 +471,109 @@ async def test_ecc_errors(dut):
             bench.post_write(mem, addr, value, flip=sum(1 << b for b in bits))
             flipped.append((mem, addr, double))
     await bench.idle_until_done()
+    return flipped
+
+
+def aim_at(fields, flipped_word, groups):
+    """Point a key's route at a planted word."""
+    mem, addr, _ = flipped_word
+    fields.update(lookup_error=0, route_enable=1, hit=1)
+    if mem == S.MEM_NEXT_HOP:
+        fields.update(kind=S.KIND_NEXT_HOP, index=addr)
+    elif mem == S.MEM_ECMP_GROUP:
+        fields.update(kind=S.KIND_ECMP, index=addr)
+    else:
+        fields.update(kind=S.KIND_ECMP, index=groups[2])
+
+
+@cocotb.test()
+async def test_acl_merge(dut):
+    """Deny, redirect to a next hop and to a group, redirect without route lookup, errors from
+    either path, QoS and counts. A key that planted words would flag reads them only when the
+    merge lets it, so a denied key that read its next hop raises an unexpected event."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    groups, next_hops = await load_tables(bench, groups=10)
+    rng = bench.rng
+    flipped = await plant_errors(bench, groups, next_hops)
 
     def key_source():
         fields = bench.random_key(groups, next_hops)
-        if rng.random() < 0.5:
-            mem, addr, _ = rng.choice(flipped)
-            fields.update(lookup_error=0, route_enable=1, hit=1)
-            if mem == S.MEM_NEXT_HOP:
-                fields.update(kind=S.KIND_NEXT_HOP, index=addr)
-            elif mem == S.MEM_ECMP_GROUP:
-                fields.update(kind=S.KIND_ECMP, index=addr)
-            else:
-                fields.update(kind=S.KIND_ECMP, index=groups[2])
+        if rng.random() < 0.3:
+            aim_at(fields, rng.choice(flipped), groups)
+        if rng.random() < 0.1:
+            fields.update(route_enable=0)
+        fields.update(bench.random_acl(groups, next_hops))
         schedule_events(bench, fields, bench.cycle + 1)
         return fields
 
-    await bench.run(2000, 0.9, 0.05, key_source)
+    await bench.run(5000, 0.9, 0.05, key_source)
     await bench.idle_until_done()
     assert not bench.expected_ecc, f"{len(bench.expected_ecc)} ECC events missing"
-    dut._log.info("%d results by status %s, %d ECC events", bench.results, bench.status_count,
+    dut._log.info("%d results by status %s, %d redirects, %d counted hits, %d ECC events",
+                  bench.results, bench.status_count, bench.redirects, bench.rule_hits,
                   bench.ecc_seen)
-    assert bench.status_count.get(S.RES_LOOKUP_ERROR, 0) > 100
-    assert bench.ecc_seen > 200
+    assert bench.status_count.get(S.RES_DENY, 0) > 300
+    assert bench.status_count.get(S.RES_LOOKUP_ERROR, 0) > 200
+    assert bench.status_count.get(S.RES_BYPASS, 0) > 50
+    assert bench.redirects > 500
+    assert bench.rule_hits > 300
+
+
+@cocotb.test()
+async def test_acl_directed(dut):
+    """One key of each merge case, in a row, each against the model."""
+    bench = Bench(dut, 15)
+    await bench.start()
+    groups, next_hops = await load_tables(bench, groups=4)
+    empty_group, one_member_group = groups[0], groups[1]
+    route = dict(tag=0x1234, family=0, flow_hash=0xDEADBEEF, pkt_len=1500, route_enable=1,
+                 lookup_error=0, hit=1, source=S.SRC_TRIE, kind=S.KIND_NEXT_HOP,
+                 index=next_hops[0], match_len=24)
+    rule = dict(acl_apply=1, acl_hit=1, acl_rule_id=0x2ABC, acl_qos=9, acl_count=1)
+    default = dict(acl_apply=1, acl_qos=5, acl_count=1)
+    cases = [
+        ("no ACL", {}),
+        ("permit rule", dict(rule)),
+        ("default action counts nothing", dict(default)),
+        ("deny rule", dict(rule, acl_deny=1)),
+        ("deny by default", dict(default, acl_deny=1)),
+        ("deny beats redirect", dict(rule, acl_deny=1, acl_redirect=1,
+                                     acl_target_kind=S.KIND_NEXT_HOP, acl_target_index=next_hops[1])),
+        ("redirect to a next hop", dict(rule, acl_redirect=1, acl_target_kind=S.KIND_NEXT_HOP,
+                                        acl_target_index=next_hops[1])),
+        ("redirect to a group", dict(rule, acl_redirect=1, acl_target_kind=S.KIND_ECMP,
+                                     acl_target_index=one_member_group)),
+        ("redirect to an empty group", dict(rule, acl_redirect=1, acl_target_kind=S.KIND_ECMP,
+                                            acl_target_index=empty_group)),
+        ("redirect to an invalid kind", dict(rule, acl_redirect=1, acl_target_kind=2,
+                                             acl_target_index=next_hops[1])),
+        ("redirect with route_enable clear", dict(rule, acl_redirect=1, route_enable=0,
+                                                  acl_target_kind=S.KIND_NEXT_HOP,
+                                                  acl_target_index=next_hops[2])),
+        ("redirect without a route", dict(default, acl_redirect=1, hit=0,
+                                          acl_target_kind=S.KIND_ECMP,
+                                          acl_target_index=one_member_group)),
+        ("rule with route_enable clear", dict(rule, route_enable=0)),
+        ("rule without a route", dict(rule, hit=0)),
+        ("ACL error", dict(acl_apply=1, acl_error=1, acl_qos=3)),
+        ("ACL error without apply", dict(acl_error=1)),
+        ("ACL error with route_enable clear", dict(acl_error=1, route_enable=0)),
+        ("route error with a rule", dict(rule, lookup_error=1)),
+        ("route error with a redirect", dict(rule, lookup_error=1, acl_redirect=1,
+                                             acl_target_kind=S.KIND_NEXT_HOP,
+                                             acl_target_index=next_hops[1])),
+    ]
+    for name, change in cases:
+        fields = dict(route)
+        fields.update(change)
+        expected, _ = bench.expected(fields, bench.cycle + 1)
+        dut._log.info("%s: status %d source %d", name, expected["status"], expected["source"])
+        before = bench.results
+        await bench.step("key", fields)
+        for _ in range(OUTPUT_STAGE - INPUT_STAGE + 1):
+            await bench.step("idle")
+        assert bench.results == before + 1, name
+    statuses = [bench.expected(dict(route, **change), 0)[0]["status"] for _, change in cases]
+    assert statuses.count(S.RES_DENY) == 3
+    assert statuses.count(S.RES_LOOKUP_ERROR) == 6

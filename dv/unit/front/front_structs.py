@@ -27,6 +27,11 @@ ROUTE_OUT = [
     ("match_len", 8),
 ]
 
+ACL_OUT = [
+    ("apply", 1), ("error", 1), ("hit", 1), ("deny", 1), ("redirect", 1), ("count", 1),
+    ("qos", 4), ("target_kind", 2), ("target_index", 16), ("rule_id", 14),
+]
+
 MAINT_REQ = [
     ("requester", 3), ("mem", 6), ("addr", 24), ("write", 1), ("raw", 1), ("commit", 1),
     ("clear", 1), ("flip", 1), ("wcheck", 16), ("wdata", 512),
@@ -49,7 +54,7 @@ INIT_BUS = [("active", 1), ("addr", 24)]
 
 # result_status_e, route_source_e, route_kind_e, mem_id_e
 RES_FORWARD, RES_NO_ROUTE, RES_DENY, RES_LOOKUP_ERROR, RES_BYPASS = 0, 1, 2, 3, 4
-SRC_NONE, SRC_DEFAULT, SRC_TRIE = 0, 1, 2
+SRC_NONE, SRC_DEFAULT, SRC_TRIE, SRC_REDIRECT = 0, 1, 2, 5
 KIND_NEXT_HOP, KIND_ECMP = 0, 1
 MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER = 12, 13, 14
 REQ_HOST = 0
