@@ -4,4 +4,5 @@
 -f rtl/sva_trie.f
 -f rtl/sva_host.f
 -f rtl/sva_update.f
+-f rtl/sva_acl_leaf.f
 rtl/sva/uaru_result_path_sva.sv

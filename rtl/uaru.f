@@ -5,4 +5,5 @@ rtl/pkg/uaru_pkg.sv
 -f rtl/trie.f
 -f rtl/host.f
 -f rtl/update.f
+-f rtl/acl_leaf.f
 rtl/top/uaru_top.sv

@@ -87,11 +87,17 @@ module uaru_top
   maint_done_t nexthop_fabric_done;
   maint_rsp_t  nexthop_fabric_rsp;
   ecc_event_t  nexthop_fabric_ecc   [NexthopEccPorts];
+  maint_done_t leaf_fabric_done;
+  maint_rsp_t  leaf_fabric_rsp;
+  ecc_event_t  leaf_fabric_ecc      [AclLeafEccPorts];
 
   // PIPELINE
   slot_t       intake_fabric_slot_s1;
   lookup_key_t intake_route_key_s4;
   route_out_t  route_nexthop_out_s40;
+  acl_walk_out_t walk_leaf_req_s31;
+  acl_out_t    leaf_nexthop_acl_s40;
+  logic [PktLenW-1:0] nexthop_stats_pkt_len_s50;
   logic        nexthop_output_valid_s50;
   result_t     nexthop_output_result_s50;
   slot_t       nexthop_fabric_slot_s50;
@@ -161,8 +167,8 @@ module uaru_top
 
   // MEMORY COLLECTION
   // Every memory drives zero when it has nothing to report, so an OR merges them.
-  assign ram_fabric_done = route_fabric_done | nexthop_fabric_done;
-  assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp;
+  assign ram_fabric_done = route_fabric_done | nexthop_fabric_done | leaf_fabric_done;
+  assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp | leaf_fabric_rsp;
 
   always_comb begin
     for (int unsigned index = 0; index < NumEccPort; index++) begin
@@ -173,6 +179,9 @@ module uaru_top
     end
     for (int unsigned index = 0; index < NexthopEccPorts; index++) begin
       ram_fabric_ecc[EccBaseNexthop+index] = nexthop_fabric_ecc[index];
+    end
+    for (int unsigned index = 0; index < AclLeafEccPorts; index++) begin
+      ram_fabric_ecc[EccBaseAclLeaf+index] = leaf_fabric_ecc[index];
     end
   end
 
@@ -199,7 +208,8 @@ module uaru_top
 
   logic unused_pending_units;
   assign unused_pending_units = ^{host_exe_start, host_exe_cmd, csr_route_bucket_budget,
-                                  csr_scrub_enable, csr_scrub_interval, csr_scrub_timer};
+                                  csr_scrub_enable, csr_scrub_interval, csr_scrub_timer,
+                                  nexthop_stats_pkt_len_s50};
 
   assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
 
@@ -272,11 +282,58 @@ module uaru_top
     .route_nexthop_out_s40 (route_nexthop_out_s40)
   );
 
+  // ACL WALK STAND-IN
+  // Until the tree walker is connected, the leaf matcher gets an all-zero walk
+  // record whose slot follows the route key, so bubbles still reach its banks.
+  logic  [StageAclLane:StageIntakeOut+1] walk_slot_valid;
+  slot_t                                 walk_slot [StageIntakeOut:StageAclLane];
+
+  assign walk_slot[StageIntakeOut] = intake_route_key_s4.slot;
+
+  for (genvar stage = StageIntakeOut + 1; stage <= StageAclLane; stage++) begin : g_walk_slot
+    always_ff @(posedge clk or negedge rst_sync_n) begin
+      if (!rst_sync_n) walk_slot_valid[stage] <= 1'b0;
+      else if (walk_slot[stage-1].valid || walk_slot_valid[stage]) begin
+        walk_slot_valid[stage] <= walk_slot[stage-1].valid;
+      end
+    end
+
+    slot_t slot_q;
+
+    always_ff @(posedge clk) begin
+      if (walk_slot[stage-1].valid) slot_q <= walk_slot[stage-1];
+    end
+
+    always_comb begin
+      walk_slot[stage] = slot_q;
+      walk_slot[stage].valid = walk_slot_valid[stage];
+    end
+  end
+
+  always_comb begin
+    walk_leaf_req_s31 = '0;
+    walk_leaf_req_s31.key.slot = walk_slot[StageAclLane];
+  end
+
+  // ACL LEAF MATCHER
+  uaru_acl_leaf u_acl_leaf (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .walk_leaf_req_s31    (walk_leaf_req_s31),
+    .fabric_ram_head      (fabric_ram_head),
+    .fabric_ram_init      (fabric_ram_init),
+    .leaf_fabric_done     (leaf_fabric_done),
+    .leaf_fabric_rsp      (leaf_fabric_rsp),
+    .leaf_fabric_ecc      (leaf_fabric_ecc),
+    .leaf_nexthop_acl_s40 (leaf_nexthop_acl_s40)
+  );
+
   // NEXT HOP AND ECMP
   uaru_nexthop u_nexthop (
     .clk                       (clk),
     .rst_n                     (rst_sync_n),
     .route_nexthop_out_s40     (route_nexthop_out_s40),
+    .leaf_nexthop_acl_s40      (leaf_nexthop_acl_s40),
     .fabric_ram_head           (fabric_ram_head),
     .fabric_ram_init           (fabric_ram_init),
     .nexthop_fabric_done       (nexthop_fabric_done),
@@ -284,6 +341,7 @@ module uaru_top
     .nexthop_fabric_ecc        (nexthop_fabric_ecc),
     .nexthop_output_valid_s50  (nexthop_output_valid_s50),
     .nexthop_output_result_s50 (nexthop_output_result_s50),
+    .nexthop_stats_pkt_len_s50 (nexthop_stats_pkt_len_s50),
     .nexthop_fabric_slot_s50   (nexthop_fabric_slot_s50)
   );
 
