@@ -180,16 +180,16 @@ Results
      - From the next-hop entry
    * - 66
      - ``acl_hit``
-     - A rule matched (0 until the ACL is built)
+     - A rule of the key's ACL matched
    * - 67
      - ``acl_count``
-     - The matched rule counts (0 until the ACL is built)
+     - The count bit of the matched rule
    * - 71:68
      - ``qos``
-     - QoS class (0 until the ACL is built)
+     - QoS class of the key's ACL action
    * - 85:72
      - ``rule_id``
-     - Matched rule (0 until the ACL is built)
+     - Rule id of the matched rule
    * - 119:88
      - ``flow_hash``
      - CRC-32 flow hash of the key
@@ -200,7 +200,8 @@ Results
      - reserved
      -
 
-The result of a key is decided as follows.
+The result of a key is decided as follows. A key whose profile applies an ACL is decided by the
+merge in the ACL section, which runs ahead of these steps.
 
 1. ``route_enable`` clear in the key's profile gives ``BYPASS`` with source none and zero next-hop
    fields.
@@ -770,24 +771,65 @@ s / 2 (half 0 in bits 255:0), and IPv6 slot s is lane s. The formats are ``acl_r
 package.
 
 A rule matches when it is valid and every field matches: the top ``len`` bits of the source and
-destination prefixes (length 0 matches every address), the source and destination ports within
+destination prefixes (length 0 matches every address, and a length above the address width, 33 to
+63 for IPv4 or 129 to 255 for IPv6, compares every bit), the source and destination ports within
 ``lo`` to ``hi`` inclusive, and ``(key & mask) == (value & mask)`` for protocol, DSCP, TCP flags
-and port class. Among the matching rules of the leaf the lowest priority value wins, then the
-lowest rule id, then the lowest slot. With no match, or at an empty node, the root's default action
-applies with ``acl_hit`` clear.
+and port class. The key's family selects the rule format of the lane words. Among the matching
+rules of the leaf the lowest priority value (``rank``) wins, then the lowest rule id, then the lowest slot. With no
+match, or at an empty node, the root's default action applies with ``acl_hit`` clear.
 
-The ACL decides a key's result together with the route:
+A key reads the lanes that hold a slot of its leaf (IPv4 lane l for slot 2l or 2l + 1, IPv6
+lane l for slot l) at the leaf's row, and no other. IPv6 mask bits 8 to 15 are ignored. A key whose
+ACL does not apply, whose walk met an error, or whose walk ended at an empty node reads no lane. An
+uncorrectable word in a lane the key reads is an error of the key's ACL path, and a word in a lane
+it does not read has no effect on it and raises no error event.
 
-1. An uncorrectable read anywhere in the key's route or ACL path, or a valid root of the other
-   family, gives LOOKUP_ERROR with every other field except ``tag`` and ``flow_hash`` zero.
-2. An action with ``deny`` gives DENY with source none and zero next-hop fields.
-3. An action with ``redirect`` replaces the route by its target with source ACL redirect and
-   ``match_len`` 0, also when ``route_enable`` is clear.
-4. Otherwise the route decides as for a key without ACL.
+The merge decides a key's result from its route and its ACL action. The first row whose condition
+holds gives the result. "Rule fields" are ``acl_hit`` set, ``rule_id`` and ``acl_count`` (the
+rule's count bit) when a rule matched, and zero otherwise.
 
-With an ACL applied, ``qos`` is the action's QoS class in every status but LOOKUP_ERROR. ``acl_hit``,
-``rule_id`` and ``acl_count`` (the rule's count bit) are set only by a matching rule. A key whose
-profile does not enable the ACL for its family, or whose root is not valid, has zero ACL fields.
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - ``status``
+     - ``source``
+     - Next-hop fields and ``match_len``
+     - ``qos`` and rule fields
+   * - An uncorrectable read in the ACL path, a valid root of the other family, or an
+       uncorrectable read in the route path with ``route_enable`` set
+     - LOOKUP_ERROR
+     - none
+     - zero
+     - zero
+   * - The action has ``deny``
+     - DENY
+     - none
+     - zero
+     - from the action and the rule
+   * - The action has ``redirect``
+     - as Results steps 4 and 5 for the target
+     - ACL redirect
+     - from the target, ``match_len`` 0
+     - from the action and the rule
+   * - ``route_enable`` clear
+     - BYPASS
+     - none
+     - zero
+     - from the action and the rule
+   * - Otherwise
+     - as Results steps 3 to 5
+     - from the route
+     - from the route
+     - from the action and the rule
+
+"The action" is the matched rule's action, or the root's default action without a match. It takes
+part only when the key's profile enables the ACL for the key's family and the root is valid. A key
+without an applied ACL has zero ``qos`` and rule fields and follows the Results steps. A redirect
+applies also when ``route_enable`` is clear or the key has no route. A redirect target of kind 2 or
+3 gives LOOKUP_ERROR, as does an uncorrectable group, member slot or next-hop read made for a
+redirect, and every LOOKUP_ERROR result has zero fields apart from ``status``, ``tag`` and
+``flow_hash``. A denied key reads no group, member slot or next-hop word.
 
 Counters
 --------
