@@ -355,6 +355,46 @@ that does not fit its bank completes the insert with OUT_OF_MEMORY and leaves th
 All depths are parameters of the package, so tests can build small (``UARU_SIZE_SMALL``), but the
 shipped build has the sizes above.
 
+ACL leaf matcher and merge
+--------------------------
+
+The leaf matcher takes the walker's record at stage 31 and hands its result to the next-hop unit at
+stage 40, where it meets the route result. It has eight lane banks of ``AclRows`` words of 512 bits.
+A key reads a lane only when the lane holds a slot of its leaf, so a key whose ACL does not apply,
+whose walk failed or whose walk ended at an empty node reads nothing, and an error in a lane outside
+the leaf cannot touch it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 31
+     - Lane read enables from the slot mask and the key's family, row address
+   * - 33
+     - Corrected lane words. Prefix XOR under the length mask, ORed into 8-bit groups. Port range
+       compares. Masked protocol, DSCP, TCP flag and port-class compares
+   * - 34
+     - Group reduce and the AND of all field results of each slot
+   * - 35 to 38
+     - Priority select, one level of a 16-input tree per stage
+   * - 39
+     - Hit, action, rule id and error
+   * - 40
+     - Leaf result register, merge in the next-hop unit
+
+Each lane compares its word as two IPv4 rules and as one IPv6 rule. The IPv6 rule shares the port
+and field comparators of the first IPv4 slot, and the key's family selects. Tree input 2l carries
+lane l's IPv6 rule or its first IPv4 rule, so the input order is slot order in both families. Each
+tree node compares rank and rule id (30 bits) and keeps its lower input on a tie, which gives the
+lowest slot. An uncorrectable lane word may produce a false match, so an error clears the hit.
+
+The merge sits in the next-hop unit's stage 40. An error from either path wins, then deny, then
+redirect. A denied key leaves with the group, member and next-hop reads disabled. A redirect
+replaces the route result before the group read, so it adds no stage and L stays 53. The QoS class,
+the rule fields and the packet length travel with the key to stage 50, where the packet length is
+handed to the statistics unit beside the result.
+
 Memory errors
 -------------
 

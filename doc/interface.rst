@@ -218,9 +218,10 @@ merge in the ACL section, which runs ahead of these steps.
    the next hop, giving ``FORWARD``.
 
 A key reads only the words its lookup needs: its root word, the trie node words along its path, the
-result word when a trie route matched, and the group, member slot and next-hop words of its route. A
-key with no route, a bypassed key and a key that already met an uncorrectable error read no next-hop
-memory. Error counts follow from these reads.
+result word when a trie route matched, the group, member slot and next-hop words of its route or of
+its ACL redirect target, and the ACL words of its walk and leaf. A key with no route and no redirect,
+a bypassed key without a redirect, a denied key and a key that already met an uncorrectable error
+read no next-hop memory. Error counts follow from these reads.
 
 ``flow_hash`` and ``tag`` are valid in every result. ``match_len`` is valid with ``FORWARD`` and with
 ``NO_ROUTE`` from an empty group, and is 0 with every other status. ``NO_ROUTE`` from an empty group
