@@ -5,6 +5,7 @@
 -f rtl/sva_host.f
 -f rtl/sva_update.f
 -f rtl/sva_acl.f
+-f rtl/sva_acl_leaf.f
 rtl/sva/uaru_result_path_sva.sv
 -f rtl/sva_scrub.f
 -f rtl/sva_stats.f

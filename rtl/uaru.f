@@ -8,4 +8,5 @@ rtl/pkg/uaru_pkg.sv
 -f rtl/acl.f
 -f rtl/scrub.f
 -f rtl/stats.f
+-f rtl/acl_leaf.f
 rtl/top/uaru_top.sv

@@ -93,6 +93,9 @@ module uaru_top
   maint_done_t nexthop_fabric_done;
   maint_rsp_t  nexthop_fabric_rsp;
   ecc_event_t  nexthop_fabric_ecc   [NexthopEccPorts];
+  maint_done_t leaf_fabric_done;
+  maint_rsp_t  leaf_fabric_rsp;
+  ecc_event_t  leaf_fabric_ecc      [AclLeafEccPorts];
 
   // STATISTICS
   logic        [   PktLenW-1:0] nexthop_stats_pkt_len_s50;
@@ -112,6 +115,8 @@ module uaru_top
   slot_t       intake_fabric_slot_s1;
   lookup_key_t intake_route_key_s4;
   route_out_t  route_nexthop_out_s40;
+  acl_walk_out_t walk_leaf_req_s31;
+  acl_out_t    leaf_nexthop_acl_s40;
   logic        nexthop_output_valid_s50;
   result_t     nexthop_output_result_s50;
   slot_t       nexthop_fabric_slot_s50;
@@ -162,7 +167,6 @@ module uaru_top
   // ACL WALK AND COMMANDS
   maint_done_t   intake_fabric_done;
   acl_key_t      intake_acl_key_s4;
-  acl_walk_out_t walk_leaf_req_s31;
   maint_done_t   walk_fabric_done;
   maint_rsp_t    walk_fabric_rsp;
   ecc_event_t    walk_fabric_ecc      [AclWalkEccPorts];
@@ -202,9 +206,9 @@ module uaru_top
   // MEMORY COLLECTION
   // Every memory drives zero when it has nothing to report, so an OR merges them.
   assign ram_fabric_done = route_fabric_done | nexthop_fabric_done | intake_fabric_done |
-      walk_fabric_done | stats_fabric_done;
+      walk_fabric_done | leaf_fabric_done | stats_fabric_done;
   assign ram_fabric_rsp  = route_fabric_rsp | nexthop_fabric_rsp | walk_fabric_rsp |
-      stats_fabric_rsp;
+      leaf_fabric_rsp | stats_fabric_rsp;
 
   always_comb begin
     for (int unsigned index = 0; index < NumEccPort; index++) begin
@@ -218,6 +222,9 @@ module uaru_top
     end
     for (int unsigned index = 0; index < AclWalkEccPorts; index++) begin
       ram_fabric_ecc[EccBaseAclWalk+index] = walk_fabric_ecc[index];
+    end
+    for (int unsigned index = 0; index < AclLeafEccPorts; index++) begin
+      ram_fabric_ecc[EccBaseAclLeaf+index] = leaf_fabric_ecc[index];
     end
     for (int unsigned index = 0; index < StatsEccPorts; index++) begin
       ram_fabric_ecc[EccBaseStats+index] = stats_fabric_ecc[index];
@@ -324,9 +331,6 @@ module uaru_top
   );
 
   // ACL WALK AND COMMANDS
-  // The leaf request waits for the leaf matcher.
-  logic unused_walk_leaf_req;
-  assign unused_walk_leaf_req = ^walk_leaf_req_s31;
 
   uaru_acl_walk u_acl_walk (
     .clk               (clk),
@@ -368,11 +372,25 @@ module uaru_top
     .route_nexthop_out_s40 (route_nexthop_out_s40)
   );
 
+  // ACL LEAF MATCHER
+  uaru_acl_leaf u_acl_leaf (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .walk_leaf_req_s31    (walk_leaf_req_s31),
+    .fabric_ram_head      (fabric_ram_head),
+    .fabric_ram_init      (fabric_ram_init),
+    .leaf_fabric_done     (leaf_fabric_done),
+    .leaf_fabric_rsp      (leaf_fabric_rsp),
+    .leaf_fabric_ecc      (leaf_fabric_ecc),
+    .leaf_nexthop_acl_s40 (leaf_nexthop_acl_s40)
+  );
+
   // NEXT HOP AND ECMP
   uaru_nexthop u_nexthop (
     .clk                       (clk),
     .rst_n                     (rst_sync_n),
     .route_nexthop_out_s40     (route_nexthop_out_s40),
+    .leaf_nexthop_acl_s40      (leaf_nexthop_acl_s40),
     .fabric_ram_head           (fabric_ram_head),
     .fabric_ram_init           (fabric_ram_init),
     .nexthop_fabric_done       (nexthop_fabric_done),
