@@ -13,7 +13,6 @@ module uaru_cmd_parser
     input  logic                seq_parser_ready,
     output cmd_t                parser_seq_cmd,
     output logic                parser_seq_bad,          // length or opcode check failed
-    output logic                parser_seq_unsupported,  // well formed, unit not built
     output logic                parser_csr_cmd_received
 );
 
@@ -35,9 +34,7 @@ module uaru_cmd_parser
   logic                         out_valid_q;
   cmd_t                         cmd_q;
   logic                         bad_q;
-  logic                         unsupported_q;
   opcode_e                      opcode_in;
-  opcode_e                      opcode_now;
 
   // INPUT HANDSHAKE
   // The port stays closed through reset and table init, and while a whole
@@ -52,7 +49,6 @@ module uaru_cmd_parser
   assign out_fire = parser_seq_valid && seq_parser_ready;
   assign header = cmd_header_t'(s_cmd_axis_tdata);
   assign opcode_in = header.opcode;
-  assign opcode_now = (beat_index_q == '0) ? opcode_in : cmd_q.opcode;
 
   // BEAT POSITION
   // The index saturates so that a runaway command can never count back to a
@@ -106,24 +102,11 @@ module uaru_cmd_parser
   // WHOLE COMMAND
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q   <= 1'b0;
-      bad_q         <= 1'b0;
-      unsupported_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      bad_q       <= 1'b0;
     end else if (beat_fire && s_cmd_axis_tlast) begin
-      out_valid_q   <= 1'b1;
-      bad_q         <= length_bad;
-      unsupported_q <= 1'b0;
-      if (!length_bad) begin
-        case (opcode_now)
-          OP_ACL_NODE, OP_ACL_RULE, OP_ACL_ROOT, OP_ACL_SWITCH: unsupported_q <= 1'b1;
-
-          OP_COUNTER_READ: unsupported_q <= 1'b1;
-
-          OP_MEM_INJECT: unsupported_q <= 1'b1;
-
-          default: unsupported_q <= 1'b0;
-        endcase
-      end
+      out_valid_q <= 1'b1;
+      bad_q       <= length_bad;
     end else if (out_fire) begin
       out_valid_q <= 1'b0;
     end
@@ -132,7 +115,6 @@ module uaru_cmd_parser
   assign parser_seq_valid = out_valid_q;
   assign parser_seq_cmd = cmd_q;
   assign parser_seq_bad = bad_q;
-  assign parser_seq_unsupported = unsupported_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) parser_csr_cmd_received <= 1'b0;

@@ -9,7 +9,6 @@ module uaru_cmd_sequencer
     output logic                         seq_parser_ready,
     input  cmd_t                         parser_seq_cmd,
     input  logic                         parser_seq_bad,
-    input  logic                         parser_seq_unsupported,
     // completion slots
     input  logic                         cpl_seq_slot_free,
     input  logic                         cpl_seq_read_free,
@@ -131,7 +130,7 @@ module uaru_cmd_sequencer
       requester_q <= REQ_HOST;
       exe_q <= EXE_ACL;
     end else if (start) begin
-      local_status_q <= parser_seq_bad ? ST_BAD_COMMAND : ST_UNSUPPORTED;
+      local_status_q <= ST_BAD_COMMAND;
       if (is_route) requester_q <= REQ_ROUTE;
       else if (is_exe) requester_q <= exe_requester;
       else requester_q <= REQ_HOST;
@@ -147,7 +146,7 @@ module uaru_cmd_sequencer
       unique case (state_q)
         SEQ_IDLE: begin
           if (start) begin
-            if (parser_seq_bad || parser_seq_unsupported) state_q <= SEQ_LOCAL;
+            if (parser_seq_bad) state_q <= SEQ_LOCAL;
             else if (is_route) state_q <= SEQ_ROUTE_ISSUE;
             else if (is_exe) state_q <= SEQ_EXE_WAIT;
             else state_q <= SEQ_WRITER_WAIT;
@@ -163,13 +162,13 @@ module uaru_cmd_sequencer
     end
   end
 
-  assign seq_writer_start = start && !parser_seq_bad && !parser_seq_unsupported && !is_route &&
+  assign seq_writer_start = start && !parser_seq_bad && !is_route &&
       !is_exe;
   assign seq_writer_cmd = parser_seq_cmd;
 
   always_comb begin
     host_exe_start = '0;
-    host_exe_start[exe_index] = start && !parser_seq_bad && !parser_seq_unsupported && is_exe;
+    host_exe_start[exe_index] = start && !parser_seq_bad && is_exe;
   end
 
   assign host_exe_cmd = parser_seq_cmd;

@@ -93,7 +93,6 @@ module uaru_host_if
   logic                         seq_parser_ready;
   cmd_t                         parser_seq_cmd;
   logic                         parser_seq_bad;
-  logic                         parser_seq_unsupported;
   logic                         parser_csr_cmd_received;
   logic                         cpl_seq_slot_free;
   logic                         cpl_seq_read_free;
@@ -129,7 +128,6 @@ module uaru_host_if
       .seq_parser_ready       (seq_parser_ready),
       .parser_seq_cmd         (parser_seq_cmd),
       .parser_seq_bad         (parser_seq_bad),
-      .parser_seq_unsupported (parser_seq_unsupported),
       .parser_csr_cmd_received(parser_csr_cmd_received)
   );
 
@@ -140,7 +138,6 @@ module uaru_host_if
       .seq_parser_ready      (seq_parser_ready),
       .parser_seq_cmd        (parser_seq_cmd),
       .parser_seq_bad        (parser_seq_bad),
-      .parser_seq_unsupported(parser_seq_unsupported),
       .cpl_seq_slot_free     (cpl_seq_slot_free),
       .cpl_seq_read_free     (cpl_seq_read_free),
       .seq_cpl_reserve       (seq_cpl_reserve),

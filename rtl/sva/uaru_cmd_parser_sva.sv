@@ -8,8 +8,7 @@ module uaru_cmd_parser_sva
     input logic parser_seq_valid,
     input logic seq_parser_ready,
     input cmd_t parser_seq_cmd,
-    input logic parser_seq_bad,
-    input logic parser_seq_unsupported
+    input logic parser_seq_bad
 );
 
   // Lint sees the reset as both synchronous and asynchronous once it
@@ -20,12 +19,8 @@ module uaru_cmd_parser_sva
       parser_seq_cmd
   ) && $stable(
       parser_seq_bad
-  ) && $stable(
-      parser_seq_unsupported
   ));
   assert property (@(posedge clk) disable iff (!rst_n) s_cmd_axis_tready |-> !parser_seq_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-    parser_seq_valid |-> !(parser_seq_bad && parser_seq_unsupported));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -37,6 +32,5 @@ bind uaru_cmd_parser uaru_cmd_parser_sva u_cmd_parser_sva (
     .parser_seq_valid      (parser_seq_valid),
     .seq_parser_ready      (seq_parser_ready),
     .parser_seq_cmd        (parser_seq_cmd),
-    .parser_seq_bad        (parser_seq_bad),
-    .parser_seq_unsupported(parser_seq_unsupported)
+    .parser_seq_bad        (parser_seq_bad)
 );

@@ -66,8 +66,10 @@ module uaru_host_if_tb
   profile_t    csr_intake_profile   [NumProfile];
   logic [31:0] route_csr_alloc_free [NumAllocator];
 
-  // Executors, scrubber and table status stay idle in this bench
+  // Executors, scrubber and table status are stand-ins in this bench. Each
+  // executor completes one cycle after its start with status UNSUPPORTED.
   logic        [NumExecutor-1:0] host_exe_start;
+  logic        [NumExecutor-1:0] exe_host_done;
   cmd_t                          host_exe_cmd;
   cmd_status_e                   exe_host_status   [NumExecutor];
   logic        [   CplDataW-1:0] exe_host_data     [NumExecutor];
@@ -77,6 +79,11 @@ module uaru_host_if_tb
   logic                          csr_scrub_enable;
   logic        [           15:0] csr_scrub_interval;
   logic        [           15:0] csr_scrub_timer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) exe_host_done <= '0;
+    else exe_host_done <= host_exe_start;
+  end
 
   for (genvar index = 0; index < NumExecutor; index++) begin : gen_exe
     assign exe_host_status[index] = ST_UNSUPPORTED;
@@ -138,7 +145,7 @@ module uaru_host_if_tb
       .route_host_done_status      (cmd_status_e'(route_host_done_status)),
       .host_exe_start              (host_exe_start),
       .host_exe_cmd                (host_exe_cmd),
-      .exe_host_done               ('0),
+      .exe_host_done               (exe_host_done),
       .exe_host_status             (exe_host_status),
       .exe_host_data               (exe_host_data),
       .exe_host_beats              (exe_host_beats),
