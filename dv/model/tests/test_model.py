@@ -2,6 +2,8 @@ import zlib
 
 import pytest
 
+from uaru_model.consts import LEGACY_UNITS
+
 from uaru_model import (
     Completion,
     Key,
@@ -179,7 +181,7 @@ def test_secded_by_hand():
 
 # LOOKUPS
 def loaded_model():
-    model = UaruModel("small")
+    model = UaruModel("small", units=LEGACY_UNITS)
     run(model, nh_write(1, next_hop_entry(egress_port=11, rewrite_idx=0x111)), commit_point=0)
     run(model, nh_write(2, next_hop_entry(egress_port=22, drop=1)), commit_point=0)
     run(model, nh_write(3, next_hop_entry(egress_port=33, punt=1)), commit_point=0)
@@ -278,7 +280,7 @@ def test_route_statuses():
 
 
 def test_frame_and_table_checks():
-    model = UaruModel("small")
+    model = UaruModel("small", units=LEGACY_UNITS)
     assert model.decide(malformed(sync(), beats=2))[0] == ST_BAD_COMMAND
     assert model.decide(malformed(route_add(0, 0, 8, 0), frame_beats=1))[0] == ST_BAD_COMMAND
     assert model.decide(malformed(sync(), opcode=0x77))[0] == ST_BAD_COMMAND
@@ -298,7 +300,7 @@ def test_frame_and_table_checks():
 
 
 def test_completion_checks():
-    model = UaruModel("small")
+    model = UaruModel("small", units=LEGACY_UNITS)
     cmd = route_add(0, FAMILY_IPV4, 24, ip4("10.1.2.0"), tag=77)
     check = model.complete(cmd, completion(cmd, ST_EXISTS, 5))
     assert check.errors and "status" in check.errors[0]
@@ -313,13 +315,13 @@ def test_completion_checks():
     assert any("below" in error for error in model.complete(cmd, completion(cmd, ST_OK, 2)).errors)
     cmd = route_add(0, FAMILY_IPV4, 24, ip4("10.1.3.0"))
     assert model.complete(cmd, completion(cmd, ST_OUT_OF_MEMORY, 9)).errors
-    tolerant = UaruModel("small", allow_out_of_memory=True)
+    tolerant = UaruModel("small", allow_out_of_memory=True, units=LEGACY_UNITS)
     assert not tolerant.complete(cmd, completion(cmd, ST_OUT_OF_MEMORY, 9)).errors
     assert not tolerant.route_present(0, FAMILY_IPV4, 24, ip4("10.1.3.0"))
 
 
 def test_mem_read_completion():
-    model = UaruModel("small")
+    model = UaruModel("small", units=LEGACY_UNITS)
     run(model, nh_write(7, 0xABCD))
     cmd = mem_read(12, 7)
     good = completion(cmd, beats=5, data=secded.encode(0xABCD, 32), extra_beats=(0xABCD, 0, 0, 0))
@@ -358,7 +360,7 @@ def test_default_route_modify_and_delete():
 
 @pytest.mark.parametrize("length", [1, 7, 31])
 def test_prefix_bits_beyond_length_ignored(length):
-    model = UaruModel("small")
+    model = UaruModel("small", units=LEGACY_UNITS)
     run(model, route_add(0, FAMILY_IPV4, length, 0xFFFFFFFF, index=4))
     top_only = ((1 << length) - 1) << (32 - length)
     assert model.decide(route_add(0, FAMILY_IPV4, length, top_only))[0] == ST_EXISTS

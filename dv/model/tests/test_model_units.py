@@ -2,6 +2,8 @@ import zlib
 
 import pytest
 
+from uaru_model.consts import LEGACY_UNITS
+
 from uaru_model import (
     Completion,
     Key,
@@ -123,7 +125,7 @@ def test_route_sources_and_precedence():
 def test_host_and_long_prefix_statuses():
     model = full_model()
     assert model.decide(route_add(0, FAMILY_IPV4, 32, 1))[0] == ST_OK
-    legacy = UaruModel("small")
+    legacy = UaruModel("small", units=LEGACY_UNITS)
     assert legacy.decide(route_add(0, FAMILY_IPV4, 32, 1))[0] == ST_UNSUPPORTED
     for number in range(16):
         run(model, route_add(0, FAMILY_IPV6, 70, (number + 1) << 100, index=1))
@@ -274,7 +276,7 @@ def test_acl_command_checks():
     assert model.decide(acl_node(2, 256, 0))[0] == ST_BAD_COMMAND
     assert model.decide(acl_rule(7, 127, FAMILY_IPV6, 0))[0] == ST_OK
     assert model.decide(acl_rule(0, 128, FAMILY_IPV4, 0))[0] == ST_BAD_COMMAND
-    assert UaruModel("small").decide(acl_switch(1))[0] == ST_UNSUPPORTED
+    assert UaruModel("small", units=LEGACY_UNITS).decide(acl_switch(1))[0] == ST_UNSUPPORTED
     assert acl_switch(1).opcode == OP_ACL_SWITCH
 
 
@@ -390,7 +392,7 @@ def test_inject_on_tracked_words():
 @pytest.mark.parametrize("mem", [15, 24, 33, 41, 42])
 def test_new_memories_readable(mem):
     assert UaruModel("small", units=ALL_UNITS).decide(mem_read(mem, 0))[0] == ST_OK
-    assert UaruModel("small").decide(mem_read(mem, 0))[0] == ST_BAD_COMMAND
+    assert UaruModel("small", units=LEGACY_UNITS).decide(mem_read(mem, 0))[0] == ST_BAD_COMMAND
 
 
 def test_ecmp_rebalance_moves_only_changed_slots():

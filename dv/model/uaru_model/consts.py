@@ -85,9 +85,10 @@ UNBUILT_OPCODES = (
 )
 
 # UNITS
-# The units that the model expects the block to have. LEGACY_UNITS is the block before
-# the host table, long-prefix table, ACL, counters and MEM_INJECT, whose commands complete
-# with UNSUPPORTED. ALL_UNITS is the block of the full specification.
+# The units that the model expects the block to have. ALL_UNITS is the block of the
+# specification. LEGACY_UNITS is a block without the host table, long-prefix table, ACL,
+# counters and MEM_INJECT, whose commands complete with UNSUPPORTED; only the model's own
+# tests of that status use it.
 UNIT_HOST = "host"
 UNIT_LONG_PREFIX = "long_prefix"
 UNIT_ACL = "acl"
@@ -95,7 +96,7 @@ UNIT_COUNTERS = "counters"
 UNIT_INJECT = "inject"
 LEGACY_UNITS = frozenset()
 ALL_UNITS = frozenset((UNIT_HOST, UNIT_LONG_PREFIX, UNIT_ACL, UNIT_COUNTERS, UNIT_INJECT))
-BLOCK_UNITS = LEGACY_UNITS  # what a model expects unless a test names its units
+BLOCK_UNITS = ALL_UNITS  # what a model expects unless a test names its units
 UNIT_OPCODES = {
     OP_ACL_NODE: UNIT_ACL,
     OP_ACL_RULE: UNIT_ACL,
