@@ -190,15 +190,12 @@ module uaru_top
     end
   end
 
-  assign route_csr_host_routes = '0;
-  assign route_csr_lp_routes = '0;
-  assign route_csr_cuckoo_moves = '0;
   assign intake_csr_acl_version = '0;
   assign scrub_csr_position = '0;
   assign scrub_csr_passes = '0;
 
   logic unused_pending_units;
-  assign unused_pending_units = ^{host_exe_start, host_exe_cmd, csr_route_bucket_budget,
+  assign unused_pending_units = ^{host_exe_start, host_exe_cmd,
                                   csr_scrub_enable, csr_scrub_interval, csr_scrub_timer};
 
   assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
@@ -401,7 +398,11 @@ module uaru_top
     .update_fabric_ready    (update_fabric_ready),
     .update_intake_pending  (update_intake_pending),
     .csr_route_move_limit   (csr_route_move_limit),
-    .route_csr_alloc_free   (route_csr_alloc_free)
+    .csr_route_bucket_budget(csr_route_bucket_budget),
+    .route_csr_alloc_free   (route_csr_alloc_free),
+    .route_csr_host_routes  (route_csr_host_routes),
+    .route_csr_lp_routes    (route_csr_lp_routes),
+    .route_csr_cuckoo_moves (route_csr_cuckoo_moves)
   );
 
 endmodule

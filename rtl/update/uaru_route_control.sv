@@ -1,4 +1,4 @@
-// Sequences one route command: checks, walk, plan, allocation, writes, commit and reclaim.
+// Sequences one trie route command: walk, plan, allocation, writes, commit and reclaim.
 module uaru_route_control
   import uaru_pkg::*;
   import uaru_route_pkg::*;
@@ -147,11 +147,6 @@ module uaru_route_control
   logic [BlockAddrW-1:0] copy_dst_addr;
   trie_node_t item_node;
   logic [LevelW-1:0] parent_level;
-  logic opcode_bad;
-  logic length_bad;
-  logic kind_bad;
-  logic command_bad;
-  logic length_unsupported;
   logic node_kept;
 
   assign route_cmd = cmd_route_t'(host_route_cmd.payload);
@@ -186,18 +181,6 @@ module uaru_route_control
   assign int_below = plan_node_q.int_bitmap & (int_bit - IntBitmapW'(1));
   assign rank_bits = plan_child_q ? 128'(ext_below) : 128'(int_below);
   assign parent_level = plan_level_q - LevelW'(1);
-
-  // COMMAND CHECKS
-  // A delete ignores the route result, so only adds and modifies check its kind.
-  assign opcode_bad = opcode_q != OP_ROUTE_ADD && opcode_q != OP_ROUTE_DEL &&
-      opcode_q != OP_ROUTE_MOD;
-  assign length_bad = (family_q == FAMILY_IPV4 && length_q > PrefixLenW'(Ipv4W)) ||
-      (family_q == FAMILY_IPV6 && length_q > PrefixLenW'(AddrW));
-  assign kind_bad = opcode_q != OP_ROUTE_DEL && result_q.kind != RES_KIND_NEXT_HOP &&
-      result_q.kind != RES_KIND_ECMP;
-  assign command_bad = opcode_bad || length_bad || kind_bad;
-  assign length_unsupported = (family_q == FAMILY_IPV4 && length_q == PrefixLenW'(Ipv4W)) ||
-      (family_q == FAMILY_IPV6 && length_q > PrefixLenW'(TrieMaxLength));
 
   // A node stays when it keeps a prefix or a child after the removal, and the
   // root always stays.
@@ -268,17 +251,10 @@ module uaru_route_control
           end
         end
 
+        // The dispatch has checked the command, and the prefix fits the trie.
         CTRL_CHECK: begin
-          if (command_bad) begin
-            status_q <= ST_BAD_COMMAND;
-            state_q  <= CTRL_FINISH;
-          end else if (length_unsupported) begin
-            status_q <= ST_UNSUPPORTED;
-            state_q  <= CTRL_FINISH;
-          end else begin
-            control_walk_start <= 1'b1;
-            state_q <= CTRL_WALK;
-          end
+          control_walk_start <= 1'b1;
+          state_q <= CTRL_WALK;
         end
 
         CTRL_WALK: begin

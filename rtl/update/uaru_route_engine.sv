@@ -19,11 +19,12 @@ module uaru_route_engine
     input  logic                         fabric_init_done,
     output logic                         update_fabric_ready,
     output logic                         update_intake_pending,
-    // The move limit serves the host table, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [           3:0] csr_route_move_limit,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [          31:0] route_csr_alloc_free  [NumAllocator]
+    input  logic        [           7:0] csr_route_bucket_budget,
+    output logic        [          31:0] route_csr_alloc_free  [NumAllocator],
+    output logic        [          31:0] route_csr_host_routes,
+    output logic        [          31:0] route_csr_lp_routes,
+    output logic        [          31:0] route_csr_cuckoo_moves
 );
 
   // ---------------------------------------------------------------------------
@@ -73,6 +74,26 @@ module uaru_route_engine
   logic control_busy;
   logic engine_init_done;
 
+  logic dispatch_control_cmd_valid;
+  cmd_t dispatch_control_cmd;
+  logic control_dispatch_cmd_ready;
+  logic control_dispatch_done_valid;
+  cmd_status_e control_dispatch_done_status;
+  route_cmd_t dispatch_table_cmd;
+  logic dispatch_host_start;
+  logic host_dispatch_done;
+  cmd_status_e host_dispatch_status;
+  logic host_dispatch_busy;
+  logic dispatch_lp_start;
+  logic lp_dispatch_done;
+  cmd_status_e lp_dispatch_status;
+  logic lp_dispatch_busy;
+  logic dispatch_busy;
+  logic host_fabric_req_valid;
+  maint_req_t host_fabric_req;
+  logic lp_fabric_req_valid;
+  maint_req_t lp_fabric_req;
+
   logic reclaim_alloc_free_valid;
   logic alloc_reclaim_free_ready;
   logic [BankW-1:0] reclaim_alloc_free_bank;
@@ -93,16 +114,80 @@ module uaru_route_engine
   logic [NumAllocator-1:0] alloc_engine_ready;
 
   // ---------------------------------------------------------------------------
-  // COMMAND SEQUENCING
+  // DISPATCH
+  // ---------------------------------------------------------------------------
+  uaru_route_dispatch u_dispatch (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .host_route_cmd_valid        (host_route_cmd_valid),
+      .host_route_cmd              (host_route_cmd),
+      .route_host_cmd_ready        (route_host_cmd_ready),
+      .route_host_done_valid       (route_host_done_valid),
+      .route_host_done_status      (route_host_done_status),
+      .dispatch_control_cmd_valid  (dispatch_control_cmd_valid),
+      .dispatch_control_cmd        (dispatch_control_cmd),
+      .control_dispatch_cmd_ready  (control_dispatch_cmd_ready),
+      .control_dispatch_done_valid (control_dispatch_done_valid),
+      .control_dispatch_done_status(control_dispatch_done_status),
+      .dispatch_table_cmd          (dispatch_table_cmd),
+      .dispatch_host_start         (dispatch_host_start),
+      .host_dispatch_done          (host_dispatch_done),
+      .host_dispatch_status        (host_dispatch_status),
+      .dispatch_lp_start           (dispatch_lp_start),
+      .lp_dispatch_done            (lp_dispatch_done),
+      .lp_dispatch_status          (lp_dispatch_status),
+      .dispatch_busy               (dispatch_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // HOST TABLE AND LONG-PREFIX ENGINES
+  // ---------------------------------------------------------------------------
+  uaru_route_host u_host (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .dispatch_host_start   (dispatch_host_start),
+      .dispatch_host_cmd     (dispatch_table_cmd),
+      .host_dispatch_done    (host_dispatch_done),
+      .host_dispatch_status  (host_dispatch_status),
+      .host_dispatch_busy    (host_dispatch_busy),
+      .host_fabric_req_valid (host_fabric_req_valid),
+      .host_fabric_req       (host_fabric_req),
+      .fabric_host_req_ready (fabric_route_req_ready),
+      .fabric_req_perf       (fabric_req_perf),
+      .fabric_req_rsp        (fabric_req_rsp),
+      .csr_host_move_limit   (csr_route_move_limit),
+      .csr_host_bucket_budget(csr_route_bucket_budget),
+      .host_csr_routes       (route_csr_host_routes),
+      .host_csr_moves        (route_csr_cuckoo_moves)
+  );
+
+  uaru_route_lp u_lp (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dispatch_lp_start  (dispatch_lp_start),
+      .dispatch_lp_cmd    (dispatch_table_cmd),
+      .lp_dispatch_done   (lp_dispatch_done),
+      .lp_dispatch_status (lp_dispatch_status),
+      .lp_dispatch_busy   (lp_dispatch_busy),
+      .lp_fabric_req_valid(lp_fabric_req_valid),
+      .lp_fabric_req      (lp_fabric_req),
+      .fabric_lp_req_ready(fabric_route_req_ready),
+      .fabric_req_perf    (fabric_req_perf),
+      .fabric_req_rsp     (fabric_req_rsp),
+      .lp_csr_routes      (route_csr_lp_routes)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TRIE COMMANDS
   // ---------------------------------------------------------------------------
   uaru_route_control u_control (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .host_route_cmd_valid      (host_route_cmd_valid),
-      .host_route_cmd            (host_route_cmd),
-      .route_host_cmd_ready      (route_host_cmd_ready),
-      .route_host_done_valid     (route_host_done_valid),
-      .route_host_done_status    (route_host_done_status),
+      .host_route_cmd_valid      (dispatch_control_cmd_valid),
+      .host_route_cmd            (dispatch_control_cmd),
+      .route_host_cmd_ready      (control_dispatch_cmd_ready),
+      .route_host_done_valid     (control_dispatch_done_valid),
+      .route_host_done_status    (control_dispatch_done_status),
       .fabric_init_done          (engine_init_done),
       .control_fabric_req_valid  (control_fabric_req_valid),
       .control_fabric_req        (control_fabric_req),
@@ -179,15 +264,17 @@ module uaru_route_engine
   // ---------------------------------------------------------------------------
   // REQUEST MERGE
   // ---------------------------------------------------------------------------
-  // The control keeps at most one of the three request registers loaded, so
-  // the merge is a plain OR select.
+  // One command runs at a time and keeps at most one of the request registers
+  // loaded, so the merge is a plain select.
   always_comb begin
     route_fabric_req_valid = walk_fabric_req_valid || copy_fabric_req_valid ||
-        control_fabric_req_valid;
+        control_fabric_req_valid || host_fabric_req_valid || lp_fabric_req_valid;
     route_fabric_req = '0;
     if (walk_fabric_req_valid) route_fabric_req = walk_fabric_req;
     else if (copy_fabric_req_valid) route_fabric_req = copy_fabric_req;
     else if (control_fabric_req_valid) route_fabric_req = control_fabric_req;
+    else if (host_fabric_req_valid) route_fabric_req = host_fabric_req;
+    else if (lp_fabric_req_valid) route_fabric_req = lp_fabric_req;
   end
 
   // ---------------------------------------------------------------------------
@@ -285,6 +372,7 @@ module uaru_route_engine
 
   // The allocators restart with the engine, so commands also wait for them.
   assign engine_init_done = fabric_init_done && update_fabric_ready;
-  assign update_intake_pending = control_busy || reclaim_control_not_empty;
+  assign update_intake_pending = dispatch_busy || control_busy || host_dispatch_busy ||
+      lp_dispatch_busy || reclaim_control_not_empty;
 
 endmodule

@@ -42,6 +42,38 @@ package uaru_route_pkg;
   } copy_cmd_t;
 
   // ---------------------------------------------------------------------------
+  // HOST TABLE SEARCH
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SearchNodes = 256;  // covers the largest bucket budget
+  localparam int unsigned SearchIndexW = $clog2(SearchNodes);
+  localparam int unsigned SlotW = $clog2(HostSlotsPerBucket);
+  localparam int unsigned MoveLimitW = 4;
+  localparam int unsigned BucketBudgetW = 8;
+
+  // One bucket of the breadth-first search. Node 0 and 1 are the key's own
+  // buckets, and every later node was reached by moving the entry in slot
+  // parent_slot of its parent.
+  typedef struct packed {
+    logic                    way;
+    logic [HostBucketW-1:0]  bucket;
+    logic [SearchIndexW-1:0] parent;
+    logic [SlotW-1:0]        parent_slot;
+    logic [HostBucketW-1:0]  parent_bucket;
+    logic [MoveLimitW-1:0]   depth;
+  } search_node_t;
+
+  // Decoded route command handed to the host and long-prefix engines. The
+  // address is masked to the length, an IPv4 address in bits 31:0.
+  typedef struct packed {
+    opcode_e               opcode;
+    family_e               family;
+    logic [VrfW-1:0]       vrf;
+    logic [PrefixLenW-1:0] length;
+    route_res_t            result;
+    logic [AddrW-1:0]      addr;
+  } route_cmd_t;
+
+  // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
   function automatic logic [BlockOrderW-1:0] block_order(input logic [WordCountW-1:0] words);

@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge
 from route_env import (
     FAMILY_IPV4, FAMILY_IPV6, MEM_ROUTE_RESULT, MEM_TRIE_L1, OP_ROUTE_ADD, OP_ROUTE_DEL,
     OP_ROUTE_MOD, ST_BAD_COMMAND, ST_ECC_ERROR, ST_EXISTS, ST_NOT_FOUND, ST_OK,
-    ST_OUT_OF_MEMORY, ST_UNSUPPORTED, STATUS_NAME, Engine, Fabric, RouteModel, check_blocks,
+    ST_OUT_OF_MEMORY, STATUS_NAME, Engine, Fabric, RouteModel, check_blocks,
     decode_node, enumerate_table, lookup_table, new_rng, random_route, trie_address, popcount,
     mask,
 )
@@ -30,8 +30,6 @@ def expected_status(model, opcode, family, vrf, length, prefix, result):
         return ST_BAD_COMMAND
     if opcode != OP_ROUTE_DEL and (result >> 16) > 1:
         return ST_BAD_COMMAND
-    if (family == FAMILY_IPV4 and length == 32) or (family == FAMILY_IPV6 and length > 64):
-        return ST_UNSUPPORTED
     present = model.key(family, length, prefix) in model.table(family, vrf)
     if opcode == OP_ROUTE_ADD:
         return ST_EXISTS if present else ST_OK
@@ -126,8 +124,8 @@ async def test_default_route(dut):
     # checks before the walk
     for family, length, result, status in [
             (FAMILY_IPV4, 33, 1, ST_BAD_COMMAND), (FAMILY_IPV6, 129, 1, ST_BAD_COMMAND),
-            (FAMILY_IPV4, 24, 0x20001, ST_BAD_COMMAND), (FAMILY_IPV4, 32, 1, ST_UNSUPPORTED),
-            (FAMILY_IPV6, 65, 1, ST_UNSUPPORTED), (FAMILY_IPV6, 128, 1, ST_UNSUPPORTED)]:
+            (FAMILY_IPV4, 24, 0x20001, ST_BAD_COMMAND), (FAMILY_IPV4, 32, 0x20001, ST_BAD_COMMAND),
+            (FAMILY_IPV6, 65, 0x30001, ST_BAD_COMMAND), (FAMILY_IPV6, 128, 0x20001, ST_BAD_COMMAND)]:
         got = await engine.command(OP_ROUTE_ADD, family, 0, length, 0x0A000000, result)
         assert got == status, f"/{length}: {STATUS_NAME[got]}"
         assert not engine.command_accesses(), "a rejected command reached the tables"
@@ -276,7 +274,7 @@ async def test_ecc_errors(dut):
     assert status == ST_ECC_ERROR, STATUS_NAME[status]
     check_image(fabric, model, rng)
     # a command's writes reach fresh blocks only
-    for _, _, write, commit, mem, addr, _ in engine.command_accesses():
+    for _, _, write, commit, mem, addr, *_ in engine.command_accesses():
         assert not commit, "an aborted command committed"
     await engine.settle()
     assert engine.free_words() == before, f"{engine.free_words()} != {before}"

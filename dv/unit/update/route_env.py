@@ -20,8 +20,11 @@ STRIDE = 6
 # Sizes of the UARU_SIZE_SMALL build
 BANK_DEPTH = [256, 256, 512, 256, 256, 256, 256, 256, 256, 256]
 RESULT_DEPTH = 512
+MEM_HOST_SLOT0, MEM_LP_GOLDEN, MEM_LP_ARRAY = 15, 23, 24
 MEM_STAGE = {k: 4 + 3 * k for k in range(NUM_LEVEL)}
 MEM_STAGE[MEM_ROUTE_RESULT] = 37
+MEM_STAGE.update({MEM_HOST_SLOT0 + bank: 10 for bank in range(8)})
+MEM_STAGE.update({MEM_LP_GOLDEN: 6, MEM_LP_ARRAY: 6})
 STAGE_RETIRE = 50
 
 
@@ -48,12 +51,14 @@ def block_order(words):
 def decode_req(value):
     return {
         "wdata": value & mask(512),
-        "commit": (value >> 528) & 1,
-        "raw": (value >> 529) & 1,
-        "write": (value >> 530) & 1,
-        "addr": (value >> 531) & mask(24),
-        "mem": (value >> 555) & mask(6),
-        "requester": (value >> 561) & mask(3),
+        "flip": (value >> 528) & 1,
+        "clear": (value >> 529) & 1,
+        "commit": (value >> 530) & 1,
+        "raw": (value >> 531) & 1,
+        "write": (value >> 532) & 1,
+        "addr": (value >> 533) & mask(24),
+        "mem": (value >> 557) & mask(6),
+        "requester": (value >> 563) & mask(3),
     }
 
 
@@ -216,7 +221,7 @@ class Fabric:
         self.extra_bubble = extra_bubble
         self.ready_prob = ready_prob
         self.queue_depth = queue_depth
-        self.memory = {m: {} for m in range(12)}
+        self.memory = {m: {} for m in MEM_STAGE}
         self.uncorr = set()
         self.bubbles = deque()
         self.next_seq = 1
@@ -229,6 +234,7 @@ class Fabric:
         self.accesses = []
         self.errors = []
         self.command_index = 0
+        self.perform_hook = None
 
     async def run(self):
         dut = self.dut
@@ -279,7 +285,8 @@ class Fabric:
         ready = len(self.queue) < self.queue_depth and self.rng.random() < self.ready_prob
         if ready and int(dut.route_fabric_req_valid.value):
             req = decode_req(dut.route_fabric_req.value.to_unsigned())
-            if req["requester"] != REQ_ROUTE or req["raw"] or req["mem"] > MEM_ROUTE_RESULT:
+            if req["requester"] != REQ_ROUTE or req["raw"] or req["clear"] or req["flip"] or \
+                    req["mem"] not in MEM_STAGE:
                 self.errors.append(f"bad request {req}")
             req["command"] = self.command_index
             self.queue.append(req)
@@ -290,8 +297,10 @@ class Fabric:
 
     def perform(self, req, seq):
         mem, addr = req["mem"], req["addr"]
+        if self.perform_hook:
+            self.perform_hook(req)
         self.accesses.append((self.cycle, seq, req["write"], req["commit"], mem, addr,
-                              req["command"]))
+                              req["command"], req["wdata"]))
         if req["write"]:
             self.memory[mem][addr] = req["wdata"]
             self.uncorr.discard((mem, addr))
@@ -304,7 +313,7 @@ class Fabric:
 
     def clear(self):
         """Reset of the whole block: the init engine clears every table."""
-        self.memory = {m: {} for m in range(12)}
+        self.memory = {m: {} for m in MEM_STAGE}
         self.uncorr.clear()
         self.queue.clear()
         self.responses.clear()

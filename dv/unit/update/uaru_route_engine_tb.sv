@@ -45,7 +45,11 @@ module uaru_route_engine_tb
       .update_fabric_ready   (update_fabric_ready),
       .update_intake_pending (update_intake_pending),
       .csr_route_move_limit  (MoveLimitDefault),
-      .route_csr_alloc_free  (route_csr_alloc_free)
+      .csr_route_bucket_budget(BucketBudgetDefault),
+      .route_csr_alloc_free  (route_csr_alloc_free),
+      .route_csr_host_routes  (),
+      .route_csr_lp_routes    (),
+      .route_csr_cuckoo_moves ()
   );
 
 endmodule
