@@ -5,7 +5,6 @@ rtl/update/uaru_route_walk.sv
 rtl/update/uaru_route_copy.sv
 rtl/update/uaru_route_control.sv
 rtl/update/uaru_route_dispatch.sv
-rtl/lookup/uaru_host_hash.sv
 rtl/update/uaru_route_host.sv
 rtl/update/uaru_route_lp.sv
 rtl/update/uaru_route_engine.sv

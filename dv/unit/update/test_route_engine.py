@@ -20,7 +20,8 @@ def file_list(name):
 
 def sources():
     return [ROOT / "rtl" / "pkg" / "uaru_pkg.sv"] + file_list("common.f") + \
-        file_list("update.f") + file_list("sva_common.f") + file_list("sva_update.f") + \
+        [ROOT / "rtl" / "lookup" / "uaru_host_hash.sv"] + file_list("update.f") + \
+        file_list("sva_common.f") + file_list("sva_update.f") + \
         [HERE / "uaru_route_engine_tb.sv"]
 
 
