@@ -366,9 +366,8 @@ after it as a new header. Other BAD_COMMAND cases:
   above 4,096.
 - MEM_READ, MEM_WRITE: a memory id that names no built memory, or an address at or above its depth.
 
-ROUTE_* commands for IPv4 /32 and IPv6 /65 to /128 complete with UNSUPPORTED, because the host table
-and the long-prefix table are not built yet. A command that is both malformed and unsupported
-completes with BAD_COMMAND. Reserved header and payload bits are ignored.
+A command that is both malformed and unsupported completes with BAD_COMMAND. Reserved header and
+payload bits are ignored.
 
 Command semantics
 ~~~~~~~~~~~~~~~~~
@@ -381,7 +380,8 @@ Command semantics
    * - ROUTE_ADD
      - Adds the prefix with its route result to the VRF and family. EXISTS if the prefix is present
        (the table is unchanged). OUT_OF_MEMORY if a trie bank or the result memory has no block for
-       it (the table is unchanged).
+       it, and TABLE_FULL if the host table search or the long-prefix table finds no room (the
+       table is unchanged in both cases).
    * - ROUTE_DEL
      - Removes the prefix. NOT_FOUND if it is absent.
    * - ROUTE_MOD
@@ -399,7 +399,9 @@ Command semantics
        performed its barrier, so every key numbered at or above it sees every earlier command.
 
 The /0 route of a VRF and family is a route like any other (length 0) and is added, deleted and
-modified with the same commands.
+modified with the same commands. The prefix length decides the table: IPv4 /0 to /31 and IPv6 /0
+to /64 go to the trie, IPv4 /32 and IPv6 /128 to the host table, and IPv6 /65 to /127 to the
+long-prefix table. Each table has its own update rules, given in its section.
 
 An uncorrectable error on any read that a route command makes aborts it before its commit with status
 ECC_ERROR and the table unchanged. The block never writes data that failed its check back under a
@@ -740,6 +742,56 @@ The bucket of way w is ``(h_w * HostBuckets) >> 32``. h_0 is zlib's CRC-32 and h
 IPv4 address in the last 4 bytes after 12 zero bytes. A key looks up both buckets of its VRF,
 family and destination address, and a hit in any of the 8 slots is its host route.
 
+Host table updates
+~~~~~~~~~~~~~~~~~~
+
+A route command of the host table reads the 4 slots of the route's way-0 bucket and then of its
+way-1 bucket, one ordered read per slot. A slot matches when it is valid and holds the command's
+family, VRF and address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Outcome
+   * - ROUTE_ADD
+     - EXISTS if a slot matches. Otherwise the first invalid slot, in the order way 0 slots 0 to
+       3 and then way 1 slots 0 to 3, takes the route with one write. If all 8 slots are valid,
+       the search below runs and completes OK or TABLE_FULL.
+   * - ROUTE_DEL
+     - Writes the matching slot to zero. NOT_FOUND if no slot matches.
+   * - ROUTE_MOD
+     - Rewrites the matching slot with the new route result. NOT_FOUND if no slot matches.
+
+The search is breadth-first over buckets. Node 0 is the route's way-0 bucket and node 1 its way-1
+bucket, both at depth 0, and later nodes are numbered in the order they are made. Nodes are read
+in number order, 4 slot reads each. When a node of way w and depth d is read with all 4 slots
+valid and d is below MOVE_LIMIT, it makes one child for each slot s from 0 to 3: the bucket of
+way 1 - w that the route in slot s hashes to (from that route's own family, VRF and address), at
+depth d + 1. A child is not made if its bucket equals the bucket of the node's parent, or the
+child bucket of a lower slot of the same node. The first node of depth 1 or more that is read
+with an invalid slot ends the search, and its lowest invalid slot is the free slot. Before each
+node after node 1 is read, the search completes TABLE_FULL if BUCKET_BUDGET buckets have already
+been read (the route's own two buckets count) or every node made has been read. A TABLE_FULL
+search writes nothing.
+
+When the search ends at a node of depth d, the insert makes exactly d moves and then one commit
+write. The first move takes the route in the parent's slot that made the node, reads it again
+and writes it unchanged into the free slot. Each later move does the same one level up, into the
+slot that the previous move emptied, and the new route is written last into the slot of the key's
+own bucket that the last move emptied. That last write is the commit. Every write is a whole
+slot, and a route that moves stays findable by every key throughout (see the update protocol
+note).
+
+An uncorrectable read aborts the command with ECC_ERROR. An abort in the key's buckets or in the
+search writes nothing. An abort on the read of a route to be moved, after one or more moves, clears
+the old slot of the last moved route with an ordered write before the completion. The table then
+holds every route it held before the command exactly once, and the routes already moved sit in
+their new slots.
+
+HOST_ROUTES counts the routes added less the routes deleted by commands, and CUCKOO_MOVES counts
+every move write since reset, including the move before an abort. Both wrap.
+
 Long-prefix table
 -----------------
 
@@ -751,6 +803,31 @@ Every IPv6 key is compared with every entry, and the longest matching entry of t
 The entries are kept in flops (``MEM_LP_ARRAY``), because every entry is needed in every cycle,
 and a golden copy of each is kept in SECDED SRAM (``MEM_LP_GOLDEN``). This is the one table that
 is not held in SECDED SRAM alone.
+
+Long-prefix table updates
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block keeps a bitmap of the entries in use, cleared by reset. A route is its VRF, length and
+prefix with the bits beyond the length cleared, so two commands whose prefixes differ only beyond
+the length name the same route. A command first reads the golden copy of every entry in use, in
+index order, with ordered reads, and stops at the first entry that holds the route.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Outcome
+   * - ROUTE_ADD
+     - EXISTS if an entry holds the route. Otherwise TABLE_FULL if every entry is in use, else the
+       lowest unused entry takes the route.
+   * - ROUTE_DEL
+     - Writes zero to the entry that holds the route. NOT_FOUND if none does.
+   * - ROUTE_MOD
+     - Rewrites the entry with the new route result. NOT_FOUND if none holds the route.
+
+Every change writes the golden copy first and then the compare array entry at the same index with
+the same data. The compare array write is the commit. An uncorrectable golden copy read aborts the
+command with ECC_ERROR and nothing written. LONG_PREFIX_ROUTES counts the entries in use.
 
 ACL
 ---
@@ -819,6 +896,3 @@ These outcomes are fixed now, so that the units built later and their tests foll
   entry from its golden copy with an ordered write at once.
 - ACL per family. PROFILE holds an ACL enable and table for each family. A key whose selected ACL root
   names the other family gets LOOKUP_ERROR.
-- Host table. If a ROUTE_ADD aborts with ECC_ERROR after one or more cuckoo moves, the old slot of the
-  last moved entry is cleared with an ordered write before the completion, so no route is left in two
-  slots and a later ROUTE_DEL removes it fully.

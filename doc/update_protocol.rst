@@ -234,8 +234,53 @@ Tests that follow from these rules, for the top-level test plan:
 - More than 2**16 bubbles with no command, then a delete whose block must come
   back (rule 6).
 
-Allocator
----------
+Host table moves
+----------------
+
+A host table insert that finds both of its buckets full makes a chain of moves ending in a free
+slot. Take the path found by the search, with buckets B0 (the key's own) to Bd (the one with the
+free slot F), and routes r1 to rd, where ri sits in B(i-1) and has Bi as its other bucket. The
+engine writes rd into F, then r(d-1) into the slot of Bd-1 that rd left, and so on, and last the
+new route into the slot of B0 that r1 left. The writes are ordered, so every key sees a prefix of
+this sequence, and we argue that every prefix keeps every route findable.
+
+- Before write k, every route is in one of its own buckets. Write k copies ri into a slot of its
+  other bucket, so after it ri is in both of its buckets, and each is a valid place for it.
+- Write k + 1 overwrites the old slot of ri with r(i-1). That slot held ri, whose copy from write
+  k is already in place and ordered ahead of it, so no key sees ri missing.
+- The slot that write 1 fills was free, so no route loses its place there.
+- The last write replaces the old slot of r1, whose copy is already written, with the new route.
+  It is the commit: keys from its commit point on find the new route, and earlier keys do not.
+
+A key can see a moved route twice between two writes. Both copies carry the same route result, so
+the lookup returns the same result. The search never passes through one bucket twice on the chosen
+path, so no write overwrites a slot that a later write of the same chain still needs. A repeated
+bucket would give a shorter path to the same free bucket, which the breadth-first order reads
+first, and a node is never made for the bucket of its parent or twice from one node.
+
+Each move reads its route again rather than using the copy read by the search. The table cannot
+change in between, because commands run one at a time, but the read gives the move its own ECC
+check. If that read is uncorrectable after k moves, r(k) sits in both of its buckets. The engine
+then writes zero into its old slot, which is the slot the next move would have filled, and
+completes with ECC_ERROR. Every route is then once in the table, and a later delete of r(k) leaves
+no copy behind (DR-17).
+
+Long-prefix writes and the duplicate probe
+------------------------------------------
+
+The long-prefix engine finds duplicates by reading the golden copy of every entry in use, one
+ordered read per entry, and keeps no shadow of the keys. A shadow of {VRF, length, prefix} would
+cost 144 flops and a 144-bit comparator per entry, beside the compare array that already has both.
+The reads cost about one bubble each, 8 clocks with the executor requesting a bubble at every
+phase 7, so a command against a full 128-entry table takes about 1,100 clocks and one against a
+table with n routes about 8n + 40. Long-prefix routes are a small part of the mixed workload of
+the test plan, and the average stays far inside the 1,600-clock budget.
+
+Every long-prefix change writes the golden copy first and the compare array entry, the commit,
+last. A repair reload of the entry between the two writes then takes the new golden word and shows
+the change a few bubbles before its commit point. The other order would let such a reload bring
+back the old entry after the commit, for good.
+
 
 Each trie bank from level 2 and the route result memory has one
 ``uaru_buddy_alloc``. It hands out aligned blocks of 2**order words (order 0
