@@ -2,13 +2,13 @@
 module uaru_host_hash
   import uaru_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   key_hash_valid_h0,
-    input  family_e                key_hash_family_h0,
-    input  logic    [    VrfW-1:0] key_hash_vrf_h0,
-    input  logic    [   AddrW-1:0] key_hash_addr_h0,
-    output logic                   hash_key_valid_h3,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      key_hash_valid_h0,
+    input  family_e                   key_hash_family_h0,
+    input  logic    [       VrfW-1:0] key_hash_vrf_h0,
+    input  logic    [      AddrW-1:0] key_hash_addr_h0,
+    output logic                      hash_key_valid_h3,
     output logic    [HostBucketW-1:0] hash_key_bucket0_h3,
     output logic    [HostBucketW-1:0] hash_key_bucket1_h3
 );

@@ -3,28 +3,40 @@ module uaru_route_engine_sva
   import uaru_pkg::*;
   import uaru_route_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         host_route_cmd_valid,
-    input logic                         route_host_cmd_ready,
-    input logic                         route_host_done_valid,
-    input logic                         walk_fabric_req_valid,
-    input logic                         copy_fabric_req_valid,
-    input logic                         control_fabric_req_valid,
-    input logic                         route_fabric_req_valid,
-    input maint_req_t                   route_fabric_req,
-    input logic                         fabric_route_req_ready,
-    input logic                         control_alloc_req_valid,
-    input logic                         control_alloc_free_valid,
-    input logic                         control_reclaim_push_valid,
-    input logic                         reclaim_alloc_free_valid,
-    input logic                         alloc_reclaim_free_ready,
-    input logic                         copy_control_done,
-    input logic                         copy_control_error,
-    input logic                         control_busy,
-    input logic                         update_intake_pending,
-    input logic       [CopyCreditW-1:0] copy_fifo_fill,
-    input logic       [CopyCreditW-1:0] copy_credit_used
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           host_route_cmd_valid,
+    input logic                           route_host_cmd_ready,
+    input logic                           route_host_done_valid,
+    input logic                           walk_fabric_req_valid,
+    input logic                           copy_fabric_req_valid,
+    input logic                           control_fabric_req_valid,
+    input logic                           route_fabric_req_valid,
+    input maint_req_t                     route_fabric_req,
+    input logic                           fabric_route_req_ready,
+    input logic                           control_alloc_req_valid,
+    input logic                           control_alloc_free_valid,
+    input logic                           control_reclaim_push_valid,
+    input logic                           reclaim_alloc_free_valid,
+    input logic                           alloc_reclaim_free_ready,
+    input logic                           copy_control_done,
+    input logic                           copy_control_error,
+    input logic                           control_busy,
+    input logic                           update_intake_pending,
+    input logic       [  CopyCreditW-1:0] copy_fifo_fill,
+    input logic       [  CopyCreditW-1:0] copy_credit_used,
+    input logic                           host_fabric_req_valid,
+    input logic                           lp_fabric_req_valid,
+    input logic                           host_dispatch_busy,
+    input logic                           lp_dispatch_busy,
+    input logic                           host_dispatch_done,
+    input logic                           lp_dispatch_done,
+    input logic       [              3:0] host_outstanding,
+    input logic       [              3:0] lp_outstanding,
+    input logic       [  BucketBudgetW:0] host_bucket_reads,
+    input logic       [BucketBudgetW-1:0] csr_route_bucket_budget,
+    input logic       [             31:0] lp_used_entries,
+    input logic       [             31:0] route_csr_lp_routes
 );
 
   // A released reclaim head waits at most this long for its allocator. The
@@ -76,7 +88,13 @@ module uaru_route_engine_sva
 
   // REQUEST PORT
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {walk_fabric_req_valid, copy_fabric_req_valid, control_fabric_req_valid}
+      {
+        walk_fabric_req_valid,
+        copy_fabric_req_valid,
+        control_fabric_req_valid,
+        host_fabric_req_valid,
+        lp_fabric_req_valid
+      }
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
     route_fabric_req_valid && !fabric_route_req_ready |=>
@@ -106,6 +124,20 @@ module uaru_route_engine_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     copy_fifo_fill <= copy_credit_used && copy_credit_used <= CopyCreditW'(CopyFifoDepth));
 
+  // HOST TABLE AND LONG-PREFIX ENGINES
+  // One engine at a time, and a done only once every access was performed
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {control_busy, host_dispatch_busy, lp_dispatch_busy}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_dispatch_done |-> host_outstanding == '0 && !host_fabric_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lp_dispatch_done |-> lp_outstanding == '0 && !lp_fabric_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_bucket_reads <= (BucketBudgetW + 1)'(csr_route_bucket_budget) ||
+      host_bucket_reads <= (BucketBudgetW + 1)'(2));
+  assert property (@(posedge clk) disable iff (!rst_n) lp_used_entries == route_csr_lp_routes);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -132,5 +164,17 @@ bind uaru_route_engine uaru_route_engine_sva u_route_engine_sva (
     .control_busy              (control_busy),
     .update_intake_pending     (update_intake_pending),
     .copy_fifo_fill            (u_copy.fifo_fill_q),
-    .copy_credit_used          (u_copy.credit_used_q)
+    .copy_credit_used          (u_copy.credit_used_q),
+    .host_fabric_req_valid     (host_fabric_req_valid),
+    .lp_fabric_req_valid       (lp_fabric_req_valid),
+    .host_dispatch_busy        (host_dispatch_busy),
+    .lp_dispatch_busy          (lp_dispatch_busy),
+    .host_dispatch_done        (host_dispatch_done),
+    .lp_dispatch_done          (lp_dispatch_done),
+    .host_outstanding          (u_host.outstanding_q),
+    .lp_outstanding            (u_lp.outstanding_q),
+    .host_bucket_reads         (u_host.reads_q),
+    .csr_route_bucket_budget   (csr_route_bucket_budget),
+    .lp_used_entries           (32'($countones(u_lp.used_q))),
+    .route_csr_lp_routes       (route_csr_lp_routes)
 );

@@ -21,7 +21,7 @@ module uaru_route_engine
     output logic                         update_intake_pending,
     input  logic        [           3:0] csr_route_move_limit,
     input  logic        [           7:0] csr_route_bucket_budget,
-    output logic        [          31:0] route_csr_alloc_free  [NumAllocator],
+    output logic        [          31:0] route_csr_alloc_free   [NumAllocator],
     output logic        [          31:0] route_csr_host_routes,
     output logic        [          31:0] route_csr_lp_routes,
     output logic        [          31:0] route_csr_cuckoo_moves

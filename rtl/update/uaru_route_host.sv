@@ -3,24 +3,24 @@ module uaru_route_host
   import uaru_pkg::*;
   import uaru_route_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            dispatch_host_start,
-    input  route_cmd_t                      dispatch_host_cmd,
-    output logic                            host_dispatch_done,
-    output cmd_status_e                     host_dispatch_status,
-    output logic                            host_dispatch_busy,
-    output logic                            host_fabric_req_valid,
-    output maint_req_t                      host_fabric_req,
-    input  logic                            fabric_host_req_ready,
+    input logic clk,
+    input logic rst_n,
+    input logic dispatch_host_start,
+    input route_cmd_t dispatch_host_cmd,
+    output logic host_dispatch_done,
+    output cmd_status_e host_dispatch_status,
+    output logic host_dispatch_busy,
+    output logic host_fabric_req_valid,
+    output maint_req_t host_fabric_req,
+    input logic fabric_host_req_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  maint_perf_t                     fabric_req_perf,          // valid and requester only
-    input  maint_rsp_t                      fabric_req_rsp,           // data, valid, requester and error
+    input maint_perf_t fabric_req_perf,  // valid and requester only
+    input maint_rsp_t fabric_req_rsp,  // data, valid, requester and error
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [   MoveLimitW-1:0] csr_host_move_limit,
-    input  logic        [BucketBudgetW-1:0] csr_host_bucket_budget,
-    output logic        [             31:0] host_csr_routes,
-    output logic        [             31:0] host_csr_moves
+    input logic [MoveLimitW-1:0] csr_host_move_limit,
+    input logic [BucketBudgetW-1:0] csr_host_bucket_budget,
+    output logic [31:0] host_csr_routes,
+    output logic [31:0] host_csr_moves
 );
 
   localparam int unsigned OutstandingW = 4;
@@ -145,11 +145,11 @@ module uaru_route_host
     slot_match_first = '0;
     for (int s = HostSlotsPerBucket - 1; s >= 0; s--) begin
       if (!slot_valid_q[s]) begin
-        slot_free_any = 1'b1;
+        slot_free_any   = 1'b1;
         slot_free_first = SlotW'(s);
       end
       if (slot_match_q[s]) begin
-        slot_match_any = 1'b1;
+        slot_match_any   = 1'b1;
         slot_match_first = SlotW'(s);
       end
     end
@@ -251,11 +251,11 @@ module uaru_route_host
             // The key's own buckets: first match, else first free slot, way 0 first
             if (slot_match_any && !found_match_q) begin
               found_match_q <= 1'b1;
-              found_way_q <= node_q.way;
-              found_slot_q <= slot_match_first;
+              found_way_q   <= node_q.way;
+              found_slot_q  <= slot_match_first;
             end else if (slot_free_any && !found_free_q && !found_match_q) begin
               found_free_q <= 1'b1;
-              found_way_q <= node_q.way;
+              found_way_q  <= node_q.way;
               found_slot_q <= slot_free_first;
             end
             if (node_index_q == '0) begin
@@ -428,7 +428,8 @@ module uaru_route_host
           host_fabric_req <= '0;
           host_fabric_req.requester <= REQ_ROUTE;
           host_fabric_req.mem <= host_slot_mem(
-              HostSlotsPerBucket * 32'(node_q.way) + 32'(post_count_q[SlotW-1:0]));
+              HostSlotsPerBucket * 32'(node_q.way) + 32'(post_count_q[SlotW-1:0])
+          );
           host_fabric_req.addr <= MaintAddrW'(node_q.bucket);
         end
         HOST_WRITE: begin
@@ -437,7 +438,8 @@ module uaru_route_host
           host_fabric_req.write <= 1'b1;
           host_fabric_req.commit <= 1'b1;
           host_fabric_req.mem <= host_slot_mem(
-              HostSlotsPerBucket * 32'(found_way_q) + 32'(found_slot_q));
+              HostSlotsPerBucket * 32'(found_way_q) + 32'(found_slot_q)
+          );
           host_fabric_req.addr <= MaintAddrW'(key_bucket_q[found_way_q]);
           if (cmd_q.opcode != OP_ROUTE_DEL) host_fabric_req.wdata <= MaintDataW'(key_slot);
         end
@@ -445,7 +447,8 @@ module uaru_route_host
           host_fabric_req <= '0;
           host_fabric_req.requester <= REQ_ROUTE;
           host_fabric_req.mem <= host_slot_mem(
-              HostSlotsPerBucket * 32'(node_rd_data.way) + 32'(node_q.parent_slot));
+              HostSlotsPerBucket * 32'(node_rd_data.way) + 32'(node_q.parent_slot)
+          );
           host_fabric_req.addr <= MaintAddrW'(node_rd_data.bucket);
         end
         HOST_MOVE_WRITE, HOST_COMMIT, HOST_CLEAR: begin
@@ -454,7 +457,8 @@ module uaru_route_host
           host_fabric_req.write <= 1'b1;
           host_fabric_req.commit <= state_q == HOST_COMMIT;
           host_fabric_req.mem <= host_slot_mem(
-              HostSlotsPerBucket * 32'(dest_way_q) + 32'(dest_slot_q));
+              HostSlotsPerBucket * 32'(dest_way_q) + 32'(dest_slot_q)
+          );
           host_fabric_req.addr <= MaintAddrW'(dest_bucket_q);
           if (state_q == HOST_MOVE_WRITE) host_fabric_req.wdata <= MaintDataW'(move_entry_q);
           if (state_q == HOST_COMMIT) host_fabric_req.wdata <= MaintDataW'(key_slot);
@@ -468,7 +472,7 @@ module uaru_route_host
   // SEARCH NODES
   // ---------------------------------------------------------------------------
   always_comb begin
-    node_wr_en = 1'b0;
+    node_wr_en   = 1'b0;
     node_wr_addr = SearchIndexW'(tail_q);
     node_wr_data = '0;
     unique case (state_q)
@@ -498,7 +502,7 @@ module uaru_route_host
     endcase
   end
 
-  assign node_rd_en = (state_q == HOST_FETCH) || (state_q == HOST_PATH);
+  assign node_rd_en   = (state_q == HOST_FETCH) || (state_q == HOST_PATH);
   assign node_rd_addr = (state_q == HOST_PATH) ? node_q.parent : SearchIndexW'(head_q);
 
   uaru_sram_2p #(
@@ -550,6 +554,6 @@ module uaru_route_host
   );
 
   assign host_dispatch_status = status_q;
-  assign host_dispatch_busy = state_q != HOST_IDLE;
+  assign host_dispatch_busy   = state_q != HOST_IDLE;
 
 endmodule

@@ -3,19 +3,19 @@ module uaru_route_lp
   import uaru_pkg::*;
   import uaru_route_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              dispatch_lp_start,
-    input  route_cmd_t        dispatch_lp_cmd,
-    output logic              lp_dispatch_done,
-    output cmd_status_e       lp_dispatch_status,
-    output logic              lp_dispatch_busy,
-    output logic              lp_fabric_req_valid,
-    output maint_req_t        lp_fabric_req,
-    input  logic              fabric_lp_req_ready,
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               dispatch_lp_start,
+    input  route_cmd_t         dispatch_lp_cmd,
+    output logic               lp_dispatch_done,
+    output cmd_status_e        lp_dispatch_status,
+    output logic               lp_dispatch_busy,
+    output logic               lp_fabric_req_valid,
+    output maint_req_t         lp_fabric_req,
+    input  logic               fabric_lp_req_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  maint_perf_t       fabric_req_perf,      // valid and requester only
-    input  maint_rsp_t        fabric_req_rsp,       // data, address, valid, requester and error
+    input  maint_perf_t        fabric_req_perf,      // valid and requester only
+    input  maint_rsp_t         fabric_req_rsp,       // data, address, valid, requester and error
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        [31:0] lp_csr_routes
 );
@@ -84,7 +84,7 @@ module uaru_route_lp
     for (int i = LongPrefixEntries - 1; i >= 0; i--) begin
       if (remaining_q[i]) probe_index = LongPrefixIdxW'(i);
       if (!used_q[i]) begin
-        free_any = 1'b1;
+        free_any   = 1'b1;
         free_index = LongPrefixIdxW'(i);
       end
     end
@@ -178,11 +178,11 @@ module uaru_route_lp
             state_q <= LP_FINISH;
             if (cmd_q.opcode == OP_ROUTE_ADD) begin
               used_q[index_q] <= 1'b1;
-              lp_csr_routes <= lp_csr_routes + 32'd1;
+              lp_csr_routes   <= lp_csr_routes + 32'd1;
             end
             if (cmd_q.opcode == OP_ROUTE_DEL) begin
               used_q[index_q] <= 1'b0;
-              lp_csr_routes <= lp_csr_routes - 32'd1;
+              lp_csr_routes   <= lp_csr_routes - 32'd1;
             end
           end
         end
@@ -258,6 +258,6 @@ module uaru_route_lp
   end
 
   assign lp_dispatch_status = status_q;
-  assign lp_dispatch_busy = state_q != LP_IDLE;
+  assign lp_dispatch_busy   = state_q != LP_IDLE;
 
 endmodule

@@ -41,6 +41,32 @@ package uaru_route_pkg;
     logic [TrieNodeW-1:0]  item;       // new node word, or route result in the low bits
   } copy_cmd_t;
 
+  // Steps of a trie route command
+  typedef enum logic [4:0] {
+    CTRL_IDLE,
+    CTRL_CHECK,
+    CTRL_WALK,
+    CTRL_DECIDE,
+    CTRL_DEFAULT,
+    CTRL_LOAD,
+    CTRL_COUNT,
+    CTRL_PLAN,
+    CTRL_ALLOC,
+    CTRL_FREE,
+    CTRL_REFILL,
+    CTRL_PATCH,
+    CTRL_FRESH,
+    CTRL_COPY,
+    CTRL_COPY_WAIT,
+    CTRL_MOD_READ,
+    CTRL_MOD_WAIT,
+    CTRL_COMMIT,
+    CTRL_COMMIT_WAIT,
+    CTRL_SEQ_WAIT,
+    CTRL_RECLAIM,
+    CTRL_FINISH
+  } ctrl_state_e;
+
   // ---------------------------------------------------------------------------
   // HOST TABLE SEARCH
   // ---------------------------------------------------------------------------
