@@ -69,6 +69,7 @@ from uaru_model.consts import (
     ST_BAD_COMMAND,
     ST_ECC_ERROR,
     ST_OK,
+    ST_TABLE_FULL,
     ST_UNSUPPORTED,
     STATUS_CPL_STALLED,
     mem_depth,
@@ -653,13 +654,16 @@ async def prefix_lengths(dut):
     traffic = Traffic(env, AimedKeys(env.rng, regions, vrfs=[vrf])).start()
     await env.clocks(2_000)
 
-    # Lengths that the trie does not take
-    refused = [route_add(vrf, FAMILY_IPV4, 32, anchors[FAMILY_IPV4], index=1)]
-    refused += [route_add(vrf, FAMILY_IPV6, length, anchors[FAMILY_IPV6], index=1) for length in range(65, 129)]
-    for number, command in enumerate(refused):
+    # Lengths that the trie does not take go to the host and long-prefix tables, and the
+    # long-prefix table of the small build fills after 16 routes
+    beyond = [route_add(vrf, FAMILY_IPV4, 32, anchors[FAMILY_IPV4], index=1)]
+    beyond += [route_add(vrf, FAMILY_IPV6, length, anchors[FAMILY_IPV6], index=1) for length in range(65, 129)]
+    for number, command in enumerate(beyond):
         command.tag = 0xD00 + number
-    records = await send_all(env, refused)
-    assert all(record.completion.status == ST_UNSUPPORTED for record in records)
+    records = await send_all(env, beyond)
+    statuses = [record.completion.status for record in records]
+    assert statuses[0] == ST_OK and statuses[-1] == ST_OK
+    assert set(statuses[1:-1]) <= {ST_OK, ST_TABLE_FULL}
     await traffic.stop()
 
     matched = {}

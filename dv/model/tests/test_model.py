@@ -271,10 +271,12 @@ def test_route_statuses():
     assert model.decide(route_add(0, FAMILY_IPV6, 129, 0))[0] == ST_BAD_COMMAND
     assert model.decide(route_raw(OP_ROUTE_ADD, 0, FAMILY_IPV4, 9, 0, 2 << 16))[0] == ST_BAD_COMMAND
     assert model.decide(route_del(0, FAMILY_IPV4, 8, ip4("10.0.0.0"), result=3 << 16))[0] == ST_OK
-    assert model.decide(route_add(0, FAMILY_IPV4, 32, 0))[0] == ST_UNSUPPORTED
+    assert model.decide(route_add(0, FAMILY_IPV4, 32, 0))[0] == ST_OK
     assert model.decide(route_add(0, FAMILY_IPV6, 64, 0))[0] == ST_OK
-    assert model.decide(route_add(0, FAMILY_IPV6, 65, 0))[0] == ST_UNSUPPORTED
-    assert model.decide(route_add(0, FAMILY_IPV6, 128, 0))[0] == ST_UNSUPPORTED
+    assert model.decide(route_add(0, FAMILY_IPV6, 65, 0))[0] == ST_OK
+    assert model.decide(route_add(0, FAMILY_IPV6, 128, 0))[0] == ST_OK
+    assert model.decide(route_del(0, FAMILY_IPV4, 32, 0))[0] == ST_NOT_FOUND
+    assert model.decide(route_mod(0, FAMILY_IPV6, 100, 0))[0] == ST_NOT_FOUND
 
 
 def test_frame_and_table_checks():
@@ -297,13 +299,28 @@ def test_frame_and_table_checks():
     assert model.decide(malformed(unbuilt(OP_ACL_RULE), beats=1, frame_beats=1))[0] == ST_BAD_COMMAND
 
 
+def test_host_and_long_prefix_routes():
+    model = UaruModel("small")
+    for cmd, status in ((route_add(3, FAMILY_IPV4, 32, ip4("10.0.0.1"), index=7), ST_OK),
+                        (route_add(3, FAMILY_IPV4, 32, ip4("10.0.0.1")), ST_EXISTS),
+                        (route_add(3, FAMILY_IPV6, 100, 0x2001 << 112, index=8), ST_OK),
+                        (route_add(3, FAMILY_IPV6, 100, (0x2001 << 112) | 1), ST_EXISTS),
+                        (route_mod(3, FAMILY_IPV4, 32, ip4("10.0.0.1"), index=9), ST_OK),
+                        (route_del(3, FAMILY_IPV6, 100, 0x2001 << 112), ST_OK),
+                        (route_del(3, FAMILY_IPV6, 100, 0x2001 << 112), ST_NOT_FOUND)):
+        assert not model.complete(cmd, completion(cmd, status, 1)).errors
+    words = {mem: addr for (mem, addr), (data, _) in model.head.words.items() if data}
+    assert len(words) == 1 and 15 <= list(words)[0] <= 22
+    assert not model.head.lp_used
+
+
 def test_completion_checks():
     model = UaruModel("small")
     cmd = route_add(0, FAMILY_IPV4, 24, ip4("10.1.2.0"), tag=77)
     check = model.complete(cmd, completion(cmd, ST_EXISTS, 5))
     assert check.errors and "status" in check.errors[0]
-    cmd = route_add(0, FAMILY_IPV4, 32, 0, tag=78)
-    check = model.complete(cmd, completion(cmd, ST_UNSUPPORTED, 5))
+    cmd = route_add(0, FAMILY_IPV4, 33, 0, tag=78)
+    check = model.complete(cmd, completion(cmd, ST_BAD_COMMAND, 5))
     assert any("commit point" in error for error in check.errors)
     cmd = nh_write(1, 5, tag=79)
     bad = completion(cmd, ST_OK, 3)

@@ -13,7 +13,7 @@ forward in two ways:
 
 from dataclasses import dataclass, field
 
-from . import secded
+from . import route_tables, secded
 from .codec import Result, bits, flow_hash
 from .consts import (
     ADDR_BITS,
@@ -85,6 +85,7 @@ class TableState:
         self.routes = {}
         self.lengths = {}
         self.words = {}
+        self.lp_used = frozenset()  # long-prefix entries taken by route commands
 
     def route_get(self, vrf, family, length, prefix):
         return self.routes.get((vrf, family), {}).get((length, prefix_top(family, length, prefix)))
@@ -134,6 +135,10 @@ class TableState:
         elif kind == "word":
             _, mem, addr, data, check = operation
             self.words[(mem, addr)] = (data, check)
+        elif kind == "words":
+            for mem, addr, data, check in operation[1]:
+                self.words[(mem, addr)] = (data, check)
+            self.lp_used = operation[2]
 
 
 @dataclass
@@ -222,8 +227,14 @@ class UaruModel:
                 return ST_BAD_COMMAND, None, False
             if cmd.opcode != OP_ROUTE_DEL and (result >> 16) >= 2:
                 return ST_BAD_COMMAND, None, False
+            # Host table and long-prefix table, at the default MOVE_LIMIT and BUCKET_BUDGET
             if (family == FAMILY_IPV4 and length == 32) or (family == FAMILY_IPV6 and length > 64):
-                return ST_UNSUPPORTED, None, False
+                status, words, used = route_tables.table_command(
+                    self.head.word, self.size, self.head.lp_used, cmd.opcode, family, vrf, length,
+                    prefix, result)
+                if status != ST_OK:
+                    return status, None, False
+                return ST_OK, ("words", words, used), True
             top = prefix_top(family, length, prefix)
             present = self.head.route_get(vrf, family, length, prefix) is not None
             if cmd.opcode == OP_ROUTE_ADD:

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from cuckoo_model import (
+from uaru_model.route_tables import (
     OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD, ST_ECC_ERROR, ST_EXISTS, ST_NOT_FOUND, ST_OK,
     ST_TABLE_FULL, SLOTS, WAYS, HostTable, LongPrefixTable,
 )

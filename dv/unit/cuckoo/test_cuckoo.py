@@ -9,6 +9,7 @@ from cocotb_tools.runner import get_results, get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 UPDATE = ROOT / "dv" / "unit" / "update"
+MODEL = ROOT / "dv" / "model"
 BUILD = ROOT / "build" / "update" / "cuckoo"
 SEED = 20261220
 TESTS = 8
@@ -28,7 +29,7 @@ def sources():
 
 def test_cuckoo():
     # The runner hands the simulator this process's module path.
-    sys.path.insert(0, str(UPDATE))
+    sys.path[:0] = [str(UPDATE), str(MODEL)]
     runner = get_runner("verilator")
     runner.build(
         sources=[str(source) for source in sources()],
@@ -46,7 +47,7 @@ def test_cuckoo():
         test_dir=str(BUILD),
         seed=SEED,
         plusargs=["+verilator+rand+reset+2"],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), str(UPDATE),
+        extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), str(UPDATE), str(MODEL),
                                                   os.environ.get("PYTHONPATH", "")])},
     )
     num_tests, num_failed = get_results(results)

@@ -1,8 +1,10 @@
-"""Host table and long-prefix table model, written from the interface specification (Host table
-and Long-prefix table updates). It never looks at the RTL."""
+"""Route commands of the host table and the long-prefix table, written from the interface
+specification (Host table updates, Long-prefix table updates)."""
 
 import zlib
 from collections import deque
+
+from . import secded
 
 ST_OK, ST_EXISTS, ST_NOT_FOUND, ST_TABLE_FULL, ST_ECC_ERROR = 0, 1, 2, 4, 6
 OP_ROUTE_ADD, OP_ROUTE_DEL, OP_ROUTE_MOD = 0x01, 0x02, 0x03
@@ -204,3 +206,109 @@ class LongPrefixTable:
             return ST_NOT_FOUND
         self.entries[index] = None if opcode == OP_ROUTE_DEL else (vrf, length, prefix, result)
         return ST_OK
+
+
+# COMMANDS AGAINST STORED WORDS
+MEM_HOST_SLOT0, MEM_LP_GOLDEN, MEM_LP_ARRAY = 15, 23, 24
+HOST_SLOT_BITS, LONG_PREFIX_BITS = 156, 163
+SIZES = {"full": (12288, 128), "small": (64, 16)}
+MOVE_LIMIT_DEFAULT, BUCKET_BUDGET_DEFAULT = 8, 64
+
+
+def _host_entry(value):
+    if not (value >> 155) & 1:
+        return None
+    return ((value >> 154) & 1, (value >> 146) & 0xFF, value & ((1 << 128) - 1),
+            (value >> 128) & 0x3FFFF)
+
+
+def _host_word(entry):
+    if entry is None:
+        return 0
+    family, vrf, addr, result = entry
+    return (1 << 155) | (family << 154) | (vrf << 146) | (result << 128) | addr
+
+
+class _StoredWay:
+    """One way of the host table, read bucket by bucket from the stored words."""
+
+    def __init__(self, read_word, way, bad):
+        self.read_word = read_word
+        self.way = way
+        self.bad = bad
+        self.buckets = {}
+
+    def __getitem__(self, bucket):
+        if bucket not in self.buckets:
+            slots = []
+            for slot in range(SLOTS):
+                data, check = self.read_word(MEM_HOST_SLOT0 + SLOTS * self.way + slot, bucket)
+                value, _, _, uncorrectable = secded.decode(data, check, HOST_SLOT_BITS)
+                if uncorrectable:
+                    self.bad.add((self.way, bucket, slot))
+                slots.append(_host_entry(value))
+            self.buckets[bucket] = slots
+        return self.buckets[bucket]
+
+
+class _StoredBad(set):
+    """Uncorrectable slots, found as their buckets are read."""
+
+    def __init__(self):
+        super().__init__()
+        self.ways = None
+
+    def __contains__(self, place):
+        self.ways[place[0]][place[1]]
+        return super().__contains__(place)
+
+
+def table_command(read_word, size, lp_used, opcode, family, vrf, length, prefix, result,
+                  move_limit=MOVE_LIMIT_DEFAULT, budget=BUCKET_BUDGET_DEFAULT):
+    """A route command of the host table (IPv4 /32, IPv6 /128) or the long-prefix table (IPv6
+    /65 to /127) against the stored words. Returns (status, writes as (memory, address, data,
+    check) in write order, entries in use afterwards)."""
+    buckets, entries = SIZES[size]
+    if (family == 0 and length == 32) or (family == 1 and length == 128):
+        addr = prefix & 0xFFFFFFFF if family == 0 else prefix & ((1 << 128) - 1)
+        table = HostTable.__new__(HostTable)
+        table.buckets = buckets
+        table.hash = HostHash(buckets)
+        bad = _StoredBad()
+        table.slots = [_StoredWay(read_word, way, bad) for way in range(WAYS)]
+        bad.ways = table.slots
+        status, writes, _, _ = table.command(opcode, family, vrf, addr, result, move_limit,
+                                             budget, bad)
+        words = []
+        for way, bucket, slot, entry, _ in writes:
+            data = _host_word(entry)
+            words.append((MEM_HOST_SLOT0 + SLOTS * way + slot, bucket, data,
+                          secded.encode(data, HOST_SLOT_BITS)))
+        return status, words, lp_used
+    prefix &= ((1 << 128) - 1) ^ ((1 << (128 - length)) - 1)
+    found = None
+    for index in sorted(lp_used):
+        data, check = read_word(MEM_LP_GOLDEN, index)
+        value, _, _, uncorrectable = secded.decode(data, check, LONG_PREFIX_BITS)
+        if uncorrectable:
+            return ST_ECC_ERROR, [], lp_used
+        if (value >> 162) & 1 and ((value >> 154) & 0xFF, (value >> 146) & 0xFF,
+                                   value & ((1 << 128) - 1)) == (vrf, length, prefix):
+            found = index
+            break
+    if opcode == OP_ROUTE_ADD:
+        if found is not None:
+            return ST_EXISTS, [], lp_used
+        free = [index for index in range(entries) if index not in lp_used]
+        if not free:
+            return ST_TABLE_FULL, [], lp_used
+        found, lp_used = free[0], lp_used | {free[0]}
+    elif found is None:
+        return ST_NOT_FOUND, [], lp_used
+    elif opcode == OP_ROUTE_DEL:
+        lp_used = lp_used - {found}
+    data = 0
+    if opcode != OP_ROUTE_DEL:
+        data = (1 << 162) | (vrf << 154) | (length << 146) | (result << 128) | prefix
+    check = secded.encode(data, LONG_PREFIX_BITS)
+    return ST_OK, [(MEM_LP_GOLDEN, found, data, check), (MEM_LP_ARRAY, found, data, check)], lp_used
