@@ -133,8 +133,9 @@ module uaru_route_engine_sva
     host_dispatch_done |-> host_outstanding == '0 && !host_fabric_req_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
     lp_dispatch_done |-> lp_outstanding == '0 && !lp_fabric_req_valid);
+  // The budget is taken as steady while a command runs
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_bucket_reads <= (BucketBudgetW + 1)'(csr_route_bucket_budget) ||
+    host_dispatch_busy |-> host_bucket_reads <= (BucketBudgetW + 1)'(csr_route_bucket_budget) ||
       host_bucket_reads <= (BucketBudgetW + 1)'(2));
   assert property (@(posedge clk) disable iff (!rst_n) lp_used_entries == route_csr_lp_routes);
 

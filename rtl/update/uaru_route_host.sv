@@ -89,6 +89,9 @@ module uaru_route_host
   logic [OutstandingW-1:0] outstanding_q;  // accepted and not yet performed
 
   logic rsp_hit;
+  logic rsp_valid_q;  // response register, ahead of every compare and the hash
+  logic rsp_uncorr_q;
+  host_slot_t rsp_slot_q;
   logic perf_hit;
   logic req_free;
   logic req_accepted;
@@ -125,6 +128,18 @@ module uaru_route_host
   assign req_free = !host_fabric_req_valid || fabric_host_req_ready;
   assign req_accepted = host_fabric_req_valid && fabric_host_req_ready;
   assign rsp_slot = host_slot_t'(fabric_req_rsp.rdata[HostSlotW-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_valid_q <= 1'b0;
+    else if (rsp_hit || rsp_valid_q) rsp_valid_q <= rsp_hit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_hit) begin
+      rsp_uncorr_q <= fabric_req_rsp.err_uncorr;
+      rsp_slot_q   <= rsp_slot;
+    end
+  end
 
   always_comb begin
     key_slot = '0;
@@ -234,9 +249,9 @@ module uaru_route_host
             host_fabric_req_valid <= 1'b1;
             post_count_q <= post_count_q + 1'b1;
           end
-          if (rsp_hit) begin
+          if (rsp_valid_q) begin
             rsp_count_q <= rsp_count_q + 1'b1;
-            if (fabric_req_rsp.err_uncorr) uncorr_q <= 1'b1;
+            if (rsp_uncorr_q) uncorr_q <= 1'b1;
           end
           if (hash_valid_h3) hash_count_q <= hash_count_q + 1'b1;
           if (hash_count_q == (SlotW + 1)'(HostSlotsPerBucket)) state_q <= HOST_DECIDE;
@@ -319,8 +334,8 @@ module uaru_route_host
         end
 
         HOST_MOVE_READ: begin
-          if (rsp_hit) begin
-            if (!fabric_req_rsp.err_uncorr) begin
+          if (rsp_valid_q) begin
+            if (!rsp_uncorr_q) begin
               state_q <= HOST_MOVE_WRITE;
             end else if (moves_q != '0) begin
               status_q <= ST_ECC_ERROR;
@@ -391,11 +406,11 @@ module uaru_route_host
       node_q <= node_rd_data;
       node_index_q <= SearchIndexW'(head_q);
     end
-    if (state_q == HOST_READ && rsp_hit) begin
-      slot_valid_q[rsp_count_q[SlotW-1:0]] <= rsp_slot.valid;
-      slot_match_q[rsp_count_q[SlotW-1:0]] <= rsp_slot.valid &&
-          rsp_slot.family == cmd_q.family && rsp_slot.vrf == cmd_q.vrf &&
-          rsp_slot.addr == cmd_q.addr;
+    if (state_q == HOST_READ && rsp_valid_q) begin
+      slot_valid_q[rsp_count_q[SlotW-1:0]] <= rsp_slot_q.valid;
+      slot_match_q[rsp_count_q[SlotW-1:0]] <= rsp_slot_q.valid &&
+          rsp_slot_q.family == cmd_q.family && rsp_slot_q.vrf == cmd_q.vrf &&
+          rsp_slot_q.addr == cmd_q.addr;
     end
     if (state_q == HOST_READ && hash_valid_h3) begin
       alt_bucket_q[hash_count_q[SlotW-1:0]] <= node_q.way ? hash_bucket0_h3 : hash_bucket1_h3;
@@ -409,7 +424,7 @@ module uaru_route_host
       dest_slot_q <= slot_free_first;
     end
     if (state_q == HOST_PATH_LOAD) parent_q <= node_rd_data;
-    if (state_q == HOST_MOVE_READ && rsp_hit) move_entry_q <= rsp_slot;
+    if (state_q == HOST_MOVE_READ && rsp_valid_q) move_entry_q <= rsp_slot_q;
     if (state_q == HOST_MOVE_WRITE && req_free) begin
       dest_way_q <= parent_q.way;
       dest_bucket_q <= parent_q.bucket;
@@ -528,11 +543,11 @@ module uaru_route_host
     hash_family_h0 = cmd_q.family;
     hash_vrf_h0 = cmd_q.vrf;
     hash_addr_h0 = cmd_q.addr;
-    if (state_q == HOST_READ && rsp_hit) begin
+    if (state_q == HOST_READ && rsp_valid_q) begin
       hash_valid_h0 = 1'b1;
-      hash_family_h0 = rsp_slot.family;
-      hash_vrf_h0 = rsp_slot.vrf;
-      hash_addr_h0 = rsp_slot.addr;
+      hash_family_h0 = rsp_slot_q.family;
+      hash_vrf_h0 = rsp_slot_q.vrf;
+      hash_addr_h0 = rsp_slot_q.addr;
     end else if (state_q == HOST_IDLE) begin
       hash_valid_h0 = dispatch_host_start;
       hash_family_h0 = dispatch_host_cmd.family;

@@ -51,6 +51,12 @@ module uaru_route_lp
   logic [OutstandingW-1:0] outstanding_q;
 
   logic rsp_hit;
+  logic rsp_valid_q;  // response register, ahead of the key compare
+  logic rsp_uncorr_q;
+  logic [LongPrefixIdxW-1:0] rsp_index_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  lp_entry_t rsp_entry_q;  // the route result is not compared
+  /* verilator lint_on UNUSEDSIGNAL */
   logic perf_hit;
   logic req_free;
   logic req_accepted;
@@ -59,9 +65,6 @@ module uaru_route_lp
   logic [LongPrefixIdxW-1:0] probe_index;
   logic free_any;
   logic [LongPrefixIdxW-1:0] free_index;
-  /* verilator lint_off UNUSEDSIGNAL */
-  lp_entry_t rsp_entry;  // the result is not compared
-  /* verilator lint_on UNUSEDSIGNAL */
   logic rsp_match;
 
   assign rsp_hit = fabric_req_rsp.valid && (fabric_req_rsp.requester == REQ_ROUTE) &&
@@ -70,9 +73,21 @@ module uaru_route_lp
       (state_q != LP_IDLE);
   assign req_free = !lp_fabric_req_valid || fabric_lp_req_ready;
   assign req_accepted = lp_fabric_req_valid && fabric_lp_req_ready;
-  assign rsp_entry = lp_entry_t'(fabric_req_rsp.rdata[LongPrefixW-1:0]);
-  assign rsp_match = rsp_entry.valid && rsp_entry.vrf == cmd_q.vrf &&
-      rsp_entry.length == cmd_q.length && rsp_entry.prefix == cmd_q.addr;
+  assign rsp_match = rsp_entry_q.valid && rsp_entry_q.vrf == cmd_q.vrf &&
+      rsp_entry_q.length == cmd_q.length && rsp_entry_q.prefix == cmd_q.addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_valid_q <= 1'b0;
+    else if (rsp_hit || rsp_valid_q) rsp_valid_q <= rsp_hit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_hit) begin
+      rsp_uncorr_q <= fabric_req_rsp.err_uncorr;
+      rsp_index_q  <= LongPrefixIdxW'(fabric_req_rsp.addr);
+      rsp_entry_q  <= lp_entry_t'(fabric_req_rsp.rdata[LongPrefixW-1:0]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ENTRY PICK
@@ -90,7 +105,7 @@ module uaru_route_lp
     end
   end
 
-  assign probe_stop = found_q || uncorr_q || (rsp_hit && (rsp_match || fabric_req_rsp.err_uncorr));
+  assign probe_stop = found_q || uncorr_q || (rsp_valid_q && (rsp_match || rsp_uncorr_q));
   assign probe_post = (state_q == LP_PROBE) && req_free && remaining_q != '0 && !probe_stop;
 
   // ---------------------------------------------------------------------------
@@ -132,13 +147,13 @@ module uaru_route_lp
             remaining_q[probe_index] <= 1'b0;
             probes_posted_q <= probes_posted_q + 1'b1;
           end
-          if (rsp_hit) begin
+          if (rsp_valid_q) begin
             probes_answered_q <= probes_answered_q + 1'b1;
-            if (fabric_req_rsp.err_uncorr) uncorr_q <= 1'b1;
+            if (rsp_uncorr_q) uncorr_q <= 1'b1;
             else if (rsp_match && !found_q) found_q <= 1'b1;
           end
           if ((remaining_q == '0 || probe_stop) && !probe_post && !lp_fabric_req_valid &&
-              probes_posted_q == probes_answered_q + ProbeCountW'(rsp_hit)) begin
+              probes_posted_q == probes_answered_q + ProbeCountW'(rsp_valid_q)) begin
             state_q <= LP_DECIDE;
           end
         end
@@ -213,8 +228,8 @@ module uaru_route_lp
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (state_q == LP_IDLE && dispatch_lp_start) cmd_q <= dispatch_lp_cmd;
-    if (rsp_hit && rsp_match && !fabric_req_rsp.err_uncorr && !found_q) begin
-      index_q <= LongPrefixIdxW'(fabric_req_rsp.addr);
+    if (state_q == LP_PROBE && rsp_valid_q && rsp_match && !rsp_uncorr_q && !found_q) begin
+      index_q <= rsp_index_q;
     end
     if (state_q == LP_DECIDE) begin
       if (cmd_q.opcode == OP_ROUTE_ADD) index_q <= free_index;
