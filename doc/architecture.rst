@@ -32,8 +32,12 @@ Units
      - ``uaru_result_out``
      - Result FIFO and the result port
    * - Route update engine
-     - ``uaru_route_engine``, ``uaru_buddy_alloc``, ``uaru_reclaim_queue``
-     - Insert, delete and modify by copy-on-write, allocators, reclamation
+     - ``uaru_route_engine``, ``uaru_route_dispatch``, ``uaru_route_control``, ``uaru_route_plan``,
+       ``uaru_route_walk``, ``uaru_route_copy``, ``uaru_route_host``, ``uaru_route_lp``,
+       ``uaru_buddy_alloc``, ``uaru_reclaim_queue``
+     - Command checks and dispatch by prefix length, trie insert, delete and modify by
+       copy-on-write, host table updates with cuckoo moves, long-prefix updates, allocators,
+       reclamation
    * - Memory fabric
      - ``uaru_fabric``, ``uaru_ecc_ram`` and the SRAM wrappers
      - Ordered maintenance access, init engine, SECDED, error log
@@ -243,6 +247,16 @@ queue. Allocator state is private to the engine, so allocation costs no slot.
   already taken go straight back, nothing is written, and the command completes with OUT_OF_MEMORY.
 - An uncorrectable read on any command path aborts the command before its commit with ECC_ERROR.
 
+The dispatch checks a route command and passes it to one of three engines by family and length. The
+trie engine (control, plan, walk and copy) takes IPv4 /0 to /31 and IPv6 /0 to /64. The host table
+engine takes IPv4 /32 and IPv6 /128. It reads the 8 slots of the route's two buckets, and when they
+are full it runs a breadth-first search over alternate buckets, keeping its nodes in a 256-word
+two-port RAM and hashing every entry it reads with its own copy of ``uaru_host_hash``. The moves are
+then made from the far end back, each entry read again before it is written. The long-prefix engine
+takes IPv6 /65 to /127, keeps a bitmap of the entries in use, probes the golden copy for a duplicate
+and writes the golden copy before the compare array entry. The rules are in the interface
+specification and the move order argument in the update protocol note.
+
 Allocation and reclamation
 --------------------------
 
@@ -380,9 +394,5 @@ rules were settled while the plan was reviewed, and the units must follow them.
 - ACL per family. A profile has an ACL enable and a table number for each family, so a dual-stack
   ingress class has an IPv4 and an IPv6 ACL. A key whose selected table root names the other family
   completes with LOOKUP_ERROR, which the host can avoid by programming the profile consistently.
-- Cuckoo move abort. A host-table insert makes its moves from the far end back, and each move writes
-  the entry into its new slot before the next write reuses its old slot. If an uncorrectable read
-  aborts the insert after a move, the engine clears the last moved entry's old slot with an ordered
-  write before the completion, so no route is left in two slots.
 - Counters. A counter read or clear is one operation in the statistics pipeline, placed in a bubble,
   so no increment is lost, and an uncorrectable counter word is written back poisoned.
