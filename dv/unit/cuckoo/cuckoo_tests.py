@@ -444,6 +444,8 @@ async def test_long_prefix(dut):
         # bits beyond the length do not make a new route
         assert await bench.lp_command(OP_ROUTE_ADD, vrf, length, prefix ^ 1, 9) == ST_EXISTS
     assert await bench.lp_command(OP_ROUTE_ADD, 0, 100, 0x2A00 << 112, 1) == ST_TABLE_FULL
+    dut._log.info("long-prefix add against %d entries in use: %d clocks", LP_ENTRIES,
+                  bench.engine.busy_cycles[-1])
     vrf, length, prefix = routes[5]
     assert await bench.lp_command(OP_ROUTE_ADD, vrf, length, prefix, 1) == ST_EXISTS
     assert await bench.lp_command(OP_ROUTE_ADD, vrf ^ 1, length, prefix, 1) == ST_TABLE_FULL
@@ -469,4 +471,35 @@ async def test_long_prefix(dut):
         await bench.lp_command(OP_ROUTE_DEL, vrf, length, prefix)
         clocks.append(bench.engine.busy_cycles[-1])
     dut._log.info("long-prefix delete: %.0f clocks on average", sum(clocks) / len(clocks))
+    assert not bench.fabric.errors, bench.fabric.errors
+
+
+@cocotb.test()
+async def test_reset_mid_search(dut):
+    """Reset while a chain insert searches or moves, then commands in the first cycles after
+    init: the ports are quiet in reset and the counters and the long-prefix bitmap restart."""
+    bench = await setup(dut, 39)
+    rng = bench.rng
+    pool = KeyPool(bench.host, rng)
+    await bench.lp_command(OP_ROUTE_ADD, 0, 90, 0x2001 << 112, 1)
+    key, _ = plant_chain(bench, pool, 6, rng)
+    cocotb.start_soon(bench.engine.command(OP_ROUTE_ADD, FAMILY_IPV4, 0, 32, key, 1))
+    for _ in range(rng.randrange(100, 400)):
+        await FallingEdge(dut.clk)
+    assert int(dut.update_intake_pending.value), "the insert finished before the reset"
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    for name in ("route_host_cmd_ready", "route_fabric_req_valid", "route_host_done_valid"):
+        assert not int(getattr(dut, name).value), f"{name} in reset"
+    bench.fabric.clear()
+    bench.host = HostTable(HOST_BUCKETS)
+    bench.lp = LongPrefixTable(LP_ENTRIES)
+    bench.moves = 0
+    bench.routes_added = 0
+    dut.host_route_cmd_valid.value = 0
+    dut.fabric_init_done.value = 0
+    await bench.engine.reset()
+    assert await bench.host_command(OP_ROUTE_ADD, FAMILY_IPV4, 0, key, 2) == ST_OK
+    assert await bench.lp_command(OP_ROUTE_ADD, 0, 90, 0x2001 << 112, 3) == ST_OK
+    assert await bench.host_command(OP_ROUTE_DEL, FAMILY_IPV4, 0, key) == ST_OK
     assert not bench.fabric.errors, bench.fabric.errors

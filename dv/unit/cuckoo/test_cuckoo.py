@@ -12,7 +12,7 @@ UPDATE = ROOT / "dv" / "unit" / "update"
 MODEL = ROOT / "dv" / "model"
 BUILD = ROOT / "build" / "update" / "cuckoo"
 SEED = 20261220
-TESTS = 8
+TESTS = 9
 
 
 def file_list(name):
