@@ -406,11 +406,14 @@ module uaru_route_host
       node_q <= node_rd_data;
       node_index_q <= SearchIndexW'(head_q);
     end
+    // An IPv4 slot matches on address bits 31:0 alone, as a key does
     if (state_q == HOST_READ && rsp_valid_q) begin
       slot_valid_q[rsp_count_q[SlotW-1:0]] <= rsp_slot_q.valid;
       slot_match_q[rsp_count_q[SlotW-1:0]] <= rsp_slot_q.valid &&
           rsp_slot_q.family == cmd_q.family && rsp_slot_q.vrf == cmd_q.vrf &&
-          rsp_slot_q.addr == cmd_q.addr;
+          rsp_slot_q.addr[Ipv4W-1:0] == cmd_q.addr[Ipv4W-1:0] &&
+          (cmd_q.family == FAMILY_IPV4 ||
+           rsp_slot_q.addr[AddrW-1:Ipv4W] == cmd_q.addr[AddrW-1:Ipv4W]);
     end
     if (state_q == HOST_READ && hash_valid_h3) begin
       alt_bucket_q[hash_count_q[SlotW-1:0]] <= node_q.way ? hash_bucket0_h3 : hash_bucket1_h3;
