@@ -503,3 +503,57 @@ async def test_reset_mid_search(dut):
     assert await bench.lp_command(OP_ROUTE_ADD, 0, 90, 0x2001 << 112, 3) == ST_OK
     assert await bench.host_command(OP_ROUTE_DEL, FAMILY_IPV4, 0, key) == ST_OK
     assert not bench.fabric.errors, bench.fabric.errors
+
+
+@cocotb.test()
+async def test_mixed_tables(dut):
+    """Random trie, host table and long-prefix commands interleaved under random bubbles and
+    backpressure, each checked against its own model, with the clocks per command."""
+    from route_engine_tests import check_image, random_command, run_command
+    from route_env import RouteModel
+
+    bench = await setup(dut, 40, extra_bubble=0.03, ready_prob=0.8)
+    rng = bench.rng
+    trie = RouteModel()
+    host_routes = []
+    lp_routes = []
+    clocks = {"trie": [], "host": [], "long-prefix": []}
+    for _ in range(240):
+        roll = rng.random()
+        if roll < 0.4:
+            await run_command(bench.engine, trie, *random_command(rng, trie), allow_oom=True)
+            kind = "trie"
+        elif roll < 0.8:
+            if host_routes and rng.random() < 0.4:
+                route = rng.choice(host_routes)
+                opcode = OP_ROUTE_DEL if rng.random() < 0.5 else OP_ROUTE_MOD
+                status = await bench.host_command(opcode, *route, rng.getrandbits(16))
+                if opcode == OP_ROUTE_DEL and status == ST_OK:
+                    host_routes.remove(route)
+            else:
+                route = random_host_key(rng)
+                if await bench.host_command(OP_ROUTE_ADD, *route, rng.getrandbits(16)) == ST_OK:
+                    host_routes.append(route)
+            kind = "host"
+        else:
+            if lp_routes and rng.random() < 0.5:
+                route = rng.choice(lp_routes)
+                opcode = OP_ROUTE_DEL if rng.random() < 0.5 else OP_ROUTE_MOD
+                status = await bench.lp_command(opcode, *route, rng.getrandbits(16))
+                if opcode == OP_ROUTE_DEL and status == ST_OK:
+                    lp_routes.remove(route)
+            else:
+                route = (rng.choice([0, 4]), rng.randint(65, 127), rng.getrandbits(128))
+                if await bench.lp_command(OP_ROUTE_ADD, *route, 1) == ST_OK:
+                    lp_routes.append(route)
+            kind = "long-prefix"
+        clocks[kind].append(bench.engine.busy_cycles[-1])
+    check_image(bench.fabric, trie, rng)
+    bench.check_image()
+    bench.check_lp()
+    for kind, values in clocks.items():
+        dut._log.info("%s: %d commands, %.0f clocks on average, worst %d", kind, len(values),
+                      sum(values) / len(values), max(values))
+    every = [value for values in clocks.values() for value in values]
+    assert sum(every) / len(every) <= 1600, "average update time"
+    assert not bench.fabric.errors, bench.fabric.errors

@@ -12,7 +12,7 @@ UPDATE = ROOT / "dv" / "unit" / "update"
 MODEL = ROOT / "dv" / "model"
 BUILD = ROOT / "build" / "update" / "cuckoo"
 SEED = 20261220
-TESTS = 9
+TESTS = 10
 
 
 def file_list(name):
