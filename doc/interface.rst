@@ -810,7 +810,8 @@ Long-prefix table updates
 The block keeps a bitmap of the entries in use, cleared by reset. A route is its VRF, length and
 prefix with the bits beyond the length cleared, so two commands whose prefixes differ only beyond
 the length name the same route. A command first reads the golden copy of every entry in use, in
-index order, with ordered reads, and stops at the first entry that holds the route.
+index order, with ordered reads, and stops at the first entry that holds the route. Reads already
+posted past that entry are ignored, an uncorrectable one included.
 
 .. list-table::
    :header-rows: 1

@@ -149,7 +149,8 @@ module uaru_route_lp
           end
           if (rsp_valid_q) begin
             probes_answered_q <= probes_answered_q + 1'b1;
-            if (rsp_uncorr_q) uncorr_q <= 1'b1;
+            // Reads posted past the match are answered too, and their errors ignored
+            if (rsp_uncorr_q && !found_q) uncorr_q <= 1'b1;
             else if (rsp_match && !found_q) found_q <= 1'b1;
           end
           if ((remaining_q == '0 || probe_stop) && !probe_post && !lp_fabric_req_valid &&

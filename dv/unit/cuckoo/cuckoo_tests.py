@@ -458,8 +458,13 @@ async def test_long_prefix(dut):
     # freed entries are taken again, lowest first
     for step in range(4):
         assert await bench.lp_command(OP_ROUTE_ADD, 2, 65 + step, 0x2A00 << 112, step) == ST_OK
-    # an uncorrectable golden word aborts a command that probes it
+    # an uncorrectable golden word aborts a command that probes it, but not one that finds its
+    # route in an earlier entry
     used = [i for i, entry in enumerate(bench.lp.entries) if entry is not None]
+    bench.fabric.uncorr.add((MEM_LP_GOLDEN, used[1]))
+    vrf, length, prefix, _ = bench.lp.entries[used[0]]
+    assert await bench.lp_command(OP_ROUTE_MOD, vrf, length, prefix, 0x10009) == ST_OK
+    bench.fabric.uncorr.clear()
     bench.fabric.uncorr.add((MEM_LP_GOLDEN, used[0]))
     status = await bench.engine.command(OP_ROUTE_ADD, FAMILY_IPV6, 3, 90, 0x2B00 << 112, 1)
     assert status == ST_ECC_ERROR, STATUS_NAME[status]
