@@ -231,42 +231,33 @@ module uaru_top
     end
   end
 
-  // UNITS NOT YET CONNECTED
-  // The ACL and statistics executors and the host, long-prefix and ACL status
-  // are still to be wired; their commands complete UNSUPPORTED in the parser.
-  logic        inject_host_done;
-  cmd_status_e inject_host_status;
+  // EXECUTOR PORTS
+  // The inject and ACL executors return no read data, and only the counter
+  // read has a second completion beat.
+  logic                inject_host_done;
+  cmd_status_e         inject_host_status;
   logic [CplDataW-1:0] inject_host_data;
 
   always_comb begin
-    exe_host_done = '0;
-    exe_cpl_read_valid = '0;
-    for (int unsigned index = 0; index < NumExecutor; index++) begin
-      exe_host_status[index] = ST_UNSUPPORTED;
-      exe_host_data[index] = '0;
-      exe_host_beats[index] = BeatCountW'(1);
-      exe_cpl_read_data[index] = '0;
-    end
-    exe_host_done[EXE_INJECT]   = inject_host_done;
-    exe_host_status[EXE_INJECT] = inject_host_status;
-    exe_host_data[EXE_INJECT]   = inject_host_data;
-    exe_host_done[EXE_ACL]   = acl_host_done;
-    exe_host_status[EXE_ACL] = acl_host_status;
-    exe_host_data[EXE_ACL]   = acl_host_data;
+    exe_host_done[EXE_ACL]        = acl_host_done;
+    exe_host_status[EXE_ACL]      = acl_host_status;
+    exe_host_data[EXE_ACL]        = acl_host_data;
+    exe_host_beats[EXE_ACL]       = BeatCountW'(1);
+    exe_cpl_read_valid[EXE_ACL]   = 1'b0;
+    exe_cpl_read_data[EXE_ACL]    = '0;
     exe_host_done[EXE_STATS]      = stats_host_done;
     exe_host_status[EXE_STATS]    = stats_host_status;
     exe_host_data[EXE_STATS]      = stats_host_data;
     exe_host_beats[EXE_STATS]     = stats_host_beats;
     exe_cpl_read_valid[EXE_STATS] = stats_cpl_read_valid;
     exe_cpl_read_data[EXE_STATS]  = stats_cpl_read_data;
+    exe_host_done[EXE_INJECT]     = inject_host_done;
+    exe_host_status[EXE_INJECT]   = inject_host_status;
+    exe_host_data[EXE_INJECT]     = inject_host_data;
+    exe_host_beats[EXE_INJECT]    = BeatCountW'(1);
+    exe_cpl_read_valid[EXE_INJECT] = 1'b0;
+    exe_cpl_read_data[EXE_INJECT] = '0;
   end
-
-  assign route_csr_host_routes = '0;
-  assign route_csr_lp_routes = '0;
-  assign route_csr_cuckoo_moves = '0;
-
-  logic unused_pending_units;
-  assign unused_pending_units = ^{csr_route_bucket_budget};
 
   assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
 
@@ -598,7 +589,11 @@ module uaru_top
     .update_fabric_ready    (update_fabric_ready),
     .update_intake_pending  (update_intake_pending),
     .csr_route_move_limit   (csr_route_move_limit),
-    .route_csr_alloc_free   (route_csr_alloc_free)
+    .csr_route_bucket_budget(csr_route_bucket_budget),
+    .route_csr_alloc_free   (route_csr_alloc_free),
+    .route_csr_host_routes  (route_csr_host_routes),
+    .route_csr_lp_routes    (route_csr_lp_routes),
+    .route_csr_cuckoo_moves (route_csr_cuckoo_moves)
   );
 
 endmodule

@@ -28,24 +28,28 @@ module uaru_route_engine_tb
   end
 
   uaru_route_engine u_engine (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .host_route_cmd_valid  (host_route_cmd_valid),
-      .host_route_cmd        (host_route_cmd),
-      .route_host_cmd_ready  (route_host_cmd_ready),
-      .route_host_done_valid (route_host_done_valid),
-      .route_host_done_status(route_host_done_status),
-      .route_fabric_req_valid(route_fabric_req_valid),
-      .route_fabric_req      (route_fabric_req),
-      .fabric_route_req_ready(fabric_route_req_ready),
-      .fabric_req_perf       (fabric_req_perf),
-      .fabric_req_rsp        (fabric_req_rsp),
-      .fabric_req_retired_seq(fabric_req_retired_seq),
-      .fabric_init_done      (fabric_init_done),
-      .update_fabric_ready   (update_fabric_ready),
-      .update_intake_pending (update_intake_pending),
-      .csr_route_move_limit  (MoveLimitDefault),
-      .route_csr_alloc_free  (route_csr_alloc_free)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .host_route_cmd_valid   (host_route_cmd_valid),
+      .host_route_cmd         (host_route_cmd),
+      .route_host_cmd_ready   (route_host_cmd_ready),
+      .route_host_done_valid  (route_host_done_valid),
+      .route_host_done_status (route_host_done_status),
+      .route_fabric_req_valid (route_fabric_req_valid),
+      .route_fabric_req       (route_fabric_req),
+      .fabric_route_req_ready (fabric_route_req_ready),
+      .fabric_req_perf        (fabric_req_perf),
+      .fabric_req_rsp         (fabric_req_rsp),
+      .fabric_req_retired_seq (fabric_req_retired_seq),
+      .fabric_init_done       (fabric_init_done),
+      .update_fabric_ready    (update_fabric_ready),
+      .update_intake_pending  (update_intake_pending),
+      .csr_route_move_limit   (MoveLimitDefault),
+      .csr_route_bucket_budget(BucketBudgetDefault),
+      .route_csr_alloc_free   (route_csr_alloc_free),
+      .route_csr_host_routes  (),
+      .route_csr_lp_routes    (),
+      .route_csr_cuckoo_moves ()
   );
 
 endmodule
