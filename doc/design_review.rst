@@ -71,20 +71,30 @@ Findings
      - Requirement missed
      - The action is stored in the rule word and the default action in the root word. A leaf names a
        row and a slot mask, so leaves share rows, and there are 2K rows.
-     - Not yet built (ACL). No test yet.
+     - ``acl[uc3_acl_replace]``: a 300-rule table is swapped for a rebuilt one whose kept rules
+       change their action, under traffic, and every key is checked against the version that its
+       number and the switch's commit point give. The old tree is then overwritten and no key is
+       affected.
    * - DR-06
      - 8 x 8K host slots for 64K routes is full load. A 2-way, 4-slot cuckoo table fails near 98% load,
        and a single move chain of 8 fails first at about 49K routes.
      - Capacity shortfall
      - 12K buckets per way (about two thirds load at 64K routes), bucket index by multiply-shift, and a
        breadth-first search bounded by a bucket-read budget and the move limit.
-     - Not yet built (host table). No test yet.
+     - ``dv/unit/cuckoo`` ``test_fill_to_failure`` fills the small table to its first TABLE_FULL
+       (499 of 512 slots), and ``test_move_limit`` runs chains of exactly the move limit (OK) and one
+       longer (TABLE_FULL, table unchanged). ``dv/model/tests/test_route_tables.py`` fills the
+       full-size table with 65,536 random host routes in the model of the search. The full-size
+       fill has not been run on the RTL.
    * - DR-07
      - A scrubber that takes one bubble per 1,024 cycles lets only 1,023 keys in per 1,024 clocks.
      - Requirement missed
      - The scrubber turns only idle intake cycles into bubbles and otherwise uses memories left idle by
        other bubbles. A starvation timer, off by default, is the only way it takes a key slot.
-     - Not yet built (scrubber). No test yet.
+       A waiting scrub access does not count as pending maintenance for the intake.
+     - ``faults[faults_scrub_line_rate]``: with the scrubber on and a key offered every clock, 2,999
+       keys are accepted in 2,999 clocks and the scrub position does not move; the walk moves on once
+       keys stop, and with the timer set each forced bubble is counted.
    * - DR-08
      - Level k+1 of a walk needs the data of level k, which returns after the current bubble has
        passed level k+1. Without a request pending at phase 7 no bubble follows, and an IPv6 walk
@@ -110,7 +120,8 @@ Findings
      - ``review[dr10_ecc_abort]``: a double-bit error is planted with MEM_WRITE (``encode`` clear) in a
        level-4 node, and an insert that copies it as a sibling must complete with ECC_ERROR and leave
        the table unchanged. Keys through the node get LOOKUP_ERROR, and keys elsewhere are unaffected.
-       The counter part is not yet built.
+       ``unit_fault[counter_errors]`` plants a double-bit error in a counter hit every clock: the
+       read completes ECC_ERROR, a clearing read restores it, and later totals are exact.
    * - DR-11
      - A table is filled until an insert returns OUT_OF_MEMORY. A delete from a node with 5 prefixes
        needs a new one-word result block and finds none, so the table can never shrink.
@@ -126,7 +137,10 @@ Findings
      - Commands run one at a time. A table inject is dropped and retried if the word was written
        between its read and its write, and a counter inject is one operation in the statistics
        pipeline.
-     - Not yet built (MEM_INJECT completes with UNSUPPORTED). No test yet.
+     - ``faults[faults_inject_burst]`` injects into node words during a burst of route changes, and
+       ``unit_fault[counter_errors]`` injects into a counter hit every clock with every read
+       checked. The bound checker of the arbiter asserts that no other requester posts between an
+       inject's read and its write.
    * - DR-13
      - A command reads a result word while the previous command's write to the same word still
        waits for its bubble. The read returns the old word, the second command writes it back, and
@@ -142,14 +156,17 @@ Findings
      - Requirement missed
      - Each flop entry carries SECDED, a corrected entry still matches, and an error raises an
        immediate repair request from the golden copy.
-     - Not yet built (long-prefix table). Test planned.
+     - ``unit_fault[long_prefix_errors]``: one and two bits are injected into a compare entry under
+       full traffic. One bit changes no result, two bits give LOOKUP_ERROR only to IPv6 keys
+       without a host hit, and MEM_READ shows the reloaded entry within 500 clocks.
    * - DR-15
      - A profile that names one ACL table of a single family leaves a dual-stack ingress class with no
        defined ACL for the other family.
      - Requirement missed
      - The profile has an ACL enable and a table per family (``acl4_enable``, ``acl4_table``,
        ``acl6_enable``, ``acl6_table``).
-     - Not yet built (ACL). ``review[profile_fields]`` only checks that the register holds both pairs.
+     - ``acl[dr15_acl_families]``: one class with an IPv4 and an IPv6 table, crossed tables giving
+       LOOKUP_ERROR, an invalid root and an IPv6-only ACL.
    * - DR-16
      - One hot word with a corrected error fills the error log at line rate, and a later
        uncorrectable error finds the log full and is lost from view.
@@ -164,7 +181,11 @@ Findings
      - Data corruption
      - On an abort after a move, the last moved entry's old slot is cleared with an ordered write
        before the completion.
-     - Not yet built (host table). Test planned.
+     - ``dv/unit/cuckoo`` ``test_abort_between_moves`` plants the error in the second entry of a
+       move chain and checks that the moved route has exactly one slot and that a later delete
+       leaves no match. ``unit_fault[dr17_cuckoo_abort]`` covers an abort in the search at the top
+       level. The clear after a move cannot be reached from the ports, because every slot that a
+       move reads again was read by the same command's search.
    * - DR-18
      - Found in the review of the RTL. A route command signalled done as soon as its commit was
        queued, before the commit was performed, so the completion took its commit point and retire
