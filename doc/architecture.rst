@@ -114,13 +114,30 @@ counter, which is the one way maintenance costs a key slot. Bubbles carry an inc
 sequence number and the number of keys accepted before them.
 
 Executors (the host table writer, the route engine, and later the ACL writer, counters and scrubber)
-post requests to one queue in the fabric in posting order. The queue's head is broadcast to every
-memory with ``min_seq``, the sequence number of the bubble that performed the previous access. A
-memory performs the head when it names that memory and the slot in the memory's access stage is a
-bubble no older than ``min_seq``. The memory reports the access from a register in the next cycle, in
-which the fabric removes the head and ``min_seq`` takes the performing bubble's number. The memory does
-not perform in that cycle, so no second bubble can perform the head, and at most one access is
-performed every two cycles. The fabric treats its own barriers the same way.
+post requests to one queue in the fabric in posting order. The queue's head and ``min_seq``, the
+sequence number of the bubble that performed the previous access, go to every unit. A memory performs
+the head when it names that memory and the slot in the memory's access stage is a bubble no older than
+``min_seq``. The memory reports the access from a register in the next cycle, in which the fabric
+removes the head and ``min_seq`` takes the performing bubble's number. The fabric treats its own
+barriers the same way.
+
+The perform decision is taken one cycle ahead of the access, from the slot one stage before the
+access stage (``slot_sm1`` of ``uaru_ecc_ram``), and registered. The enable, write enable, address
+select and check bits of the array are therefore flops in the access cycle, and the write data and
+address come straight from the head register. This keeps the ``min_seq`` compare and the head
+decode out of the cycle that drives the macro pins. Before this change the compare drove the enables
+of a trie bank's 193 macro tiles in the same cycle and missed the clock by 6.1 ns.
+
+Each unit (route lookup, next hop) keeps its own copy of the head in ``uaru_head_copy``, one cycle
+behind the fabric, and its memories decide from that copy. No net leaves the fabric and fans out
+across the chip in the decision cycle. The next head reaches the copies three cycles after an access
+(the done register, the fabric's head register and the copy), so a memory holds off decisions in the
+three cycles from its access on and cannot perform the old head twice. Accesses are therefore at
+least four cycles apart. The ``HeadDelay``
+parameter of ``uaru_ecc_ram`` gives the copy's delay, and a unit without a copy sets it to 0.
+
+The visibility rules below are unchanged, because the access is still performed while the bubble is
+in the memory's access stage, with keys ahead of it already read and keys behind it not yet.
 
 - Every command access, reads included, is performed in posting order, each in a bubble no older than
   the previous one. A key therefore sees a prefix of the write sequence at every memory, never a commit

@@ -9,4 +9,5 @@ rtl/common/uaru_sram_1p.sv
 rtl/common/uaru_sram_2p.sv
 rtl/common/uaru_secded_enc.sv
 rtl/common/uaru_secded_dec.sv
+rtl/common/uaru_head_copy.sv
 rtl/common/uaru_ecc_ram.sv

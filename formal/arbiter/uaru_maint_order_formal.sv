@@ -44,7 +44,9 @@ module uaru_maint_order_formal
   // ---------------------------------------------------------------------------
   // Each memory picks its access stage during reset and keeps it. The stage
   // is at least two before the retire stage, as in the design, because a
-  // memory reports its access one cycle later.
+  // memory reports its access one cycle later. It is at least 3, as every
+  // memory of the design is, because the memory decides one stage ahead from
+  // a head copy one cycle behind the arbiter.
   logic [NumMem-1:0][StageW-1:0] mem_stage_q;
   logic                          stages_legal;
 
@@ -57,7 +59,7 @@ module uaru_maint_order_formal
   always_comb begin
     stages_legal = 1'b1;
     for (int m = 0; m < NumMem; m++) begin
-      if ((mem_stage_q[m] == '0) || (mem_stage_q[m] + 2 > StageW'(RetireStage)))
+      if ((mem_stage_q[m] < StageW'(3)) || (mem_stage_q[m] + 2 > StageW'(RetireStage)))
         stages_legal = 1'b0;
       for (int n = 0; n < m; n++) begin
         if (mem_stage_q[m] == mem_stage_q[n]) stages_legal = 1'b0;
@@ -198,16 +200,26 @@ module uaru_maint_order_formal
       .output_fabric_slot_retire(slot_q[RetireStage])
   );
 
+  // One head copy for the memories, as a unit has
+  maint_head_t unit_ram_head;
+
+  uaru_head_copy u_head_copy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fabric_unit_head(fabric_ram_head),
+      .unit_ram_head   (unit_ram_head)
+  );
+
   for (genvar m = 0; m < NumMem; m++) begin : g_mem
-    slot_t            slot_at_stage;
+    slot_t            slot_before_stage;
     logic       [7:0] lookup_data;
     logic             lookup_err;
     ecc_event_t       ecc;
 
     always_comb begin
-      slot_at_stage = '0;
-      for (int s = 1; s < RetireStage; s++) begin
-        if (mem_stage_q[m] == StageW'(s)) slot_at_stage = slot_q[s];
+      slot_before_stage = '0;
+      for (int s = 2; s < RetireStage; s++) begin
+        if (mem_stage_q[m] == StageW'(s)) slot_before_stage = slot_q[s-1];
       end
     end
 
@@ -218,12 +230,12 @@ module uaru_maint_order_formal
     ) u_ram (
         .clk                (clk),
         .rst_n              (rst_n),
-        .slot_s0            (slot_at_stage),
+        .slot_sm1           (slot_before_stage),
         .lookup_ram_rd_en_s0(1'b0),
         .lookup_ram_addr_s0 ('0),
         .ram_lookup_data_s2 (lookup_data),
         .ram_lookup_err_s2  (lookup_err),
-        .fabric_ram_head    (fabric_ram_head),
+        .fabric_ram_head    (unit_ram_head),
         .ram_fabric_done    (mem_done[m]),
         .ram_fabric_rsp     (mem_rsp[m]),
         .fabric_ram_init    ('0),

@@ -3,12 +3,13 @@ module uaru_ecc_ram #(
     parameter uaru_pkg::mem_id_e MemId = uaru_pkg::MEM_NEXT_HOP,
     parameter int unsigned Depth = 1024,
     parameter int unsigned DataW = 32,
+    parameter int unsigned HeadDelay = 1,  // cycles of fabric_ram_head behind the arbiter
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,
     input logic rst_n,
-    input uaru_pkg::slot_t slot_s0,  // slot at the access stage
-    input logic lookup_ram_rd_en_s0,  // only with slot_s0 a key
+    input uaru_pkg::slot_t slot_sm1,  // slot one stage before the access stage
+    input logic lookup_ram_rd_en_s0,  // only with a key at the access stage
     input logic [AddrW-1:0] lookup_ram_addr_s0,
     output logic [DataW-1:0] ram_lookup_data_s2,  // stored word register, corrected after it
     output logic ram_lookup_err_s2,  // uncorrectable
@@ -28,67 +29,102 @@ module uaru_ecc_ram #(
     $error("uaru_ecc_ram word or address wider than the maintenance bus");
   end
 
-  // PERFORM RULE
+  // ---------------------------------------------------------------------------
+  // PERFORM DECISION
+  // ---------------------------------------------------------------------------
+  // The decision is taken one stage ahead, from the slot that enters the
+  // access stage next, so the array controls of the access cycle are flops.
+
   // The commit flag and the bus bits above this word are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   maint_req_t head_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       head_mine_s0;
-  logic       slot_bubble_s0;
-  logic       slot_new_enough_s0;
-  logic       maint_hit_s0;
-  logic       maint_in_range_s0;
-  logic       maint_write_s0;
-  logic       maint_read_s0;
-  logic       init_write_s0;
-  logic       lookup_read_s0;
-  logic       ram_read_s0;
+  logic       head_mine_sm1;
+  logic       slot_bubble_sm1;
+  logic       slot_new_enough_sm1;
+  logic       maint_in_range_sm1;
+  logic       perform_blocked_sm1;
+  logic       perform_sm1;
 
   assign head_req = fabric_ram_head.req;
 
-  assign head_mine_s0 = fabric_ram_head.valid && (head_req.mem == MemId) && !fabric_ram_init.active;
-  assign slot_bubble_s0 = slot_is_bubble(slot_s0);
-  assign slot_new_enough_s0 = seq_ge(slot_s0.seq, fabric_ram_head.min_seq);
-
-  // The arbiter pops the head on the registered done, so the head is still up
-  // in the cycle after the access. That cycle is masked to avoid performing the
-  // head twice.
-  assign maint_hit_s0 = head_mine_s0 && slot_bubble_s0 && slot_new_enough_s0 &&
-      !ram_fabric_done.valid;
+  assign head_mine_sm1 = fabric_ram_head.valid && (head_req.mem == MemId) &&
+      !fabric_ram_init.active;
+  assign slot_bubble_sm1 = slot_is_bubble(slot_sm1);
+  assign slot_new_enough_sm1 = seq_ge(slot_sm1.seq, fabric_ram_head.min_seq);
+  assign perform_sm1 = head_mine_sm1 && slot_bubble_sm1 && slot_new_enough_sm1 &&
+      !perform_blocked_sm1;
 
   // An out-of-range access is performed without touching the array, so the
   // queue never waits on it. A read of it returns zero.
-  assign maint_in_range_s0 = (head_req.addr < MaintAddrW'(Depth));
-  assign maint_write_s0 = maint_hit_s0 && head_req.write && maint_in_range_s0;
-  assign maint_read_s0 = maint_hit_s0 && !head_req.write;
-  assign init_write_s0 = fabric_ram_init.active && (fabric_ram_init.addr < MaintAddrW'(Depth));
-  assign lookup_read_s0 = lookup_ram_rd_en_s0 && !maint_hit_s0 && !fabric_ram_init.active;
-  assign ram_read_s0 = lookup_read_s0 || (maint_read_s0 && maint_in_range_s0);
+  assign maint_in_range_sm1 = (head_req.addr < MaintAddrW'(Depth));
 
-  // DONE REGISTER
-  maint_done_t done_s0;
-
-  always_comb begin
-    done_s0 = '0;
-    if (maint_hit_s0) begin
-      done_s0.valid   = 1'b1;
-      done_s0.seq     = slot_s0.seq;
-      done_s0.key_num = slot_s0.key_num;
-    end
-  end
+  logic maint_hit_s0;
+  logic maint_write_s0;
+  logic maint_read_s0;
+  logic maint_array_read_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_fabric_done <= '0;
-    end else if (maint_hit_s0 || ram_fabric_done.valid) begin
-      ram_fabric_done <= done_s0;
+      maint_hit_s0        <= 1'b0;
+      maint_write_s0      <= 1'b0;
+      maint_read_s0       <= 1'b0;
+      maint_array_read_s0 <= 1'b0;
+    end else if (perform_sm1 || maint_hit_s0) begin
+      maint_hit_s0        <= perform_sm1;
+      maint_write_s0      <= perform_sm1 && head_req.write && maint_in_range_sm1;
+      maint_read_s0       <= perform_sm1 && !head_req.write;
+      maint_array_read_s0 <= perform_sm1 && !head_req.write && maint_in_range_sm1;
     end
   end
 
+  // The arbiter pops the head on the registered done, and this memory sees the
+  // next head HeadDelay cycles later. Until then the old head is still up, so
+  // it is masked to avoid performing it twice.
+  logic [HeadDelay:0] settle_q;  // bit 0 is the done register
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (maint_hit_s0 || (settle_q != '0)) begin
+      settle_q[0] <= maint_hit_s0;
+      for (int i = 1; i <= HeadDelay; i++) settle_q[i] <= settle_q[i-1];
+    end
+  end
+
+  assign perform_blocked_sm1 = maint_hit_s0 || (settle_q != '0);
+
+  // DONE REGISTER
+  logic [BubbleSeqW-1:0] done_seq_q;
+  logic [   KeyNumW-1:0] done_key_num_q;
+
+  always_ff @(posedge clk) begin
+    if (perform_sm1) begin
+      done_seq_q     <= slot_sm1.seq;
+      done_key_num_q <= slot_sm1.key_num;
+    end
+  end
+
+  // The bubble's numbers stay put until the next decision, which the mask
+  // holds off past the done cycle
+  always_comb begin
+    ram_fabric_done = '0;
+    if (settle_q[0]) begin
+      ram_fabric_done.valid   = 1'b1;
+      ram_fabric_done.seq     = done_seq_q;
+      ram_fabric_done.key_num = done_key_num_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // WRITE CODEWORD
+  // ---------------------------------------------------------------------------
+  // The check bits are encoded in the decision cycle. The head does not change
+  // between the decision and the access, so its data bits go to the array as
+  // they are.
   logic [ DataW-1:0] write_data;
-  logic [CheckW-1:0] write_check_encoded;
-  logic [CheckW-1:0] write_check;
+  logic [CheckW-1:0] write_check_encoded_sm1;
+  logic [CheckW-1:0] write_check_s0;
 
   assign write_data = head_req.wdata[DataW-1:0];
 
@@ -96,19 +132,30 @@ module uaru_ecc_ram #(
       .DataW(DataW)
   ) u_enc (
       .data (write_data),
-      .check(write_check_encoded)
+      .check(write_check_encoded_sm1)
   );
 
-  assign write_check = head_req.raw ? head_req.wcheck[CheckW-1:0] : write_check_encoded;
+  always_ff @(posedge clk) begin
+    if (perform_sm1) begin
+      write_check_s0 <= head_req.raw ? head_req.wcheck[CheckW-1:0] : write_check_encoded_sm1;
+    end
+  end
 
+  // ---------------------------------------------------------------------------
   // ARRAY PORT
+  // ---------------------------------------------------------------------------
+  logic             init_write_s0;
+  logic             lookup_read_s0;
   logic             ram_en;
   logic             ram_we;
   logic [AddrW-1:0] ram_addr;
   logic [CodeW-1:0] ram_wdata;
   logic [CodeW-1:0] ram_rdata_s1;
 
-  assign ram_en = init_write_s0 || maint_write_s0 || ram_read_s0;
+  assign init_write_s0 = fabric_ram_init.active && (fabric_ram_init.addr < MaintAddrW'(Depth));
+  assign lookup_read_s0 = lookup_ram_rd_en_s0 && !maint_hit_s0 && !fabric_ram_init.active;
+
+  assign ram_en = init_write_s0 || maint_write_s0 || maint_array_read_s0 || lookup_read_s0;
   assign ram_we = init_write_s0 || maint_write_s0;
 
   always_comb begin
@@ -117,10 +164,10 @@ module uaru_ecc_ram #(
       ram_wdata = '0;
     end else if (maint_hit_s0) begin
       ram_addr  = AddrW'(head_req.addr);
-      ram_wdata = {write_check, write_data};
+      ram_wdata = {write_check_s0, write_data};
     end else begin
       ram_addr  = lookup_ram_addr_s0;
-      ram_wdata = {write_check, write_data};
+      ram_wdata = {write_check_s0, write_data};
     end
   end
 
@@ -156,7 +203,7 @@ module uaru_ecc_ram #(
 
   always_ff @(posedge clk) begin
     if (maint_read_s0) begin
-      maint_in_range_s1  <= maint_in_range_s0;
+      maint_in_range_s1  <= maint_array_read_s0;
       maint_raw_s1       <= head_req.raw;
       maint_requester_s1 <= head_req.requester;
     end

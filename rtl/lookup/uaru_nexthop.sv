@@ -82,29 +82,35 @@ module uaru_nexthop
     end
   end
 
-  slot_t slot_s41;
-  slot_t slot_s45;
-  slot_t slot_s47;
+  // Each memory takes the slot one stage before its access stage
+  slot_t slot_s44;
+  slot_t slot_s46;
   slot_t slot_s50;
 
-  assign slot_s41 = '{
-          valid: valid_q[41],
-          key: record_s41.key,
-          seq: record_s41.seq,
-          key_num: record_s41.key_num
+  assign slot_s44 = '{
+          valid: valid_q[44],
+          key: record_s44.key,
+          seq: record_s44.seq,
+          key_num: record_s44.key_num
       };
-  assign slot_s45 = '{
-          valid: valid_q[45],
-          key: record_s45.key,
-          seq: record_s45.seq,
-          key_num: record_s45.key_num
+  assign slot_s46 = '{
+          valid: valid_q[46],
+          key: record_s46.key,
+          seq: record_s46.seq,
+          key_num: record_s46.key_num
       };
-  assign slot_s47 = '{
-          valid: valid_q[47],
-          key: record_s47.key,
-          seq: record_s47.seq,
-          key_num: record_s47.key_num
-      };
+
+  // ---------------------------------------------------------------------------
+  // HEAD COPY
+  // ---------------------------------------------------------------------------
+  maint_head_t nexthop_ram_head;
+
+  uaru_head_copy u_head_copy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fabric_unit_head(fabric_ram_head),
+      .unit_ram_head   (nexthop_ram_head)
+  );
   always_comb begin
     nexthop_fabric_slot_s50 = slot_s50;
     nexthop_fabric_slot_s50.valid = valid_q[50];
@@ -170,12 +176,12 @@ module uaru_nexthop
   ) u_group_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_s0            (slot_s41),
+      .slot_sm1           (route_nexthop_out_s40.slot),
       .lookup_ram_rd_en_s0(group_read_s41),
       .lookup_ram_addr_s0 (record_s41.next_hop[GroupAddrW-1:0]),
       .ram_lookup_data_s2 (group_s43),
       .ram_lookup_err_s2  (group_error_s43),
-      .fabric_ram_head    (fabric_ram_head),
+      .fabric_ram_head    (nexthop_ram_head),
       .ram_fabric_done    (group_done),
       .ram_fabric_rsp     (group_rsp),
       .fabric_ram_init    (fabric_ram_init),
@@ -258,12 +264,12 @@ module uaru_nexthop
   ) u_member_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_s0            (slot_s45),
+      .slot_sm1           (slot_s44),
       .lookup_ram_rd_en_s0(member_read_s45),
       .lookup_ram_addr_s0 (record_s45.next_hop[MemberAddrW-1:0]),
       .ram_lookup_data_s2 (member_s47),
       .ram_lookup_err_s2  (member_error_s47),
-      .fabric_ram_head    (fabric_ram_head),
+      .fabric_ram_head    (nexthop_ram_head),
       .ram_fabric_done    (member_done),
       .ram_fabric_rsp     (member_rsp),
       .fabric_ram_init    (fabric_ram_init),
@@ -312,12 +318,12 @@ module uaru_nexthop
   ) u_next_hop_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_s0            (slot_s47),
+      .slot_sm1           (slot_s46),
       .lookup_ram_rd_en_s0(next_hop_read_s47),
       .lookup_ram_addr_s0 (member_checked_s47.next_hop[NextHopAddrW-1:0]),
       .ram_lookup_data_s2 (next_hop_s49),
       .ram_lookup_err_s2  (next_hop_error_s49),
-      .fabric_ram_head    (fabric_ram_head),
+      .fabric_ram_head    (nexthop_ram_head),
       .ram_fabric_done    (next_hop_done),
       .ram_fabric_rsp     (next_hop_rsp),
       .fabric_ram_init    (fabric_ram_init),

@@ -5,6 +5,7 @@ module uaru_route_lookup
 (
     input  logic        clk,
     input  logic        rst_n,
+    input  slot_t       intake_route_slot_s1,
     input  lookup_key_t intake_route_key_s4,
     input  maint_head_t fabric_ram_head,
     input  init_bus_t   fabric_ram_init,
@@ -24,6 +25,49 @@ module uaru_route_lookup
 
   // Input walk of each level, then the walk leaving the last level
   trie_walk_t                  level_walk        [2:NumTrieLevel+1];
+  // Slot one stage before each bank's access stage
+  slot_t                       level_slot        [2:NumTrieLevel+1];
+
+  // ---------------------------------------------------------------------------
+  // HEAD COPY AND ROOT SLOT
+  // ---------------------------------------------------------------------------
+  maint_head_t                 route_ram_head;
+  slot_t                       slot_s2;
+  slot_t                       slot_s3;
+  logic                        valid_s2;
+  logic                        valid_s3;
+
+  uaru_head_copy u_head_copy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fabric_unit_head(fabric_ram_head),
+      .unit_ram_head   (route_ram_head)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+    end else begin
+      if (intake_route_slot_s1.valid || valid_s2) valid_s2 <= intake_route_slot_s1.valid;
+      if (valid_s2 || valid_s3) valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_route_slot_s1.valid) slot_s2 <= intake_route_slot_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) slot_s3 <= slot_s2;
+  end
+
+  slot_t root_slot_s3;
+
+  always_comb begin
+    root_slot_s3 = slot_s3;
+    root_slot_s3.valid = valid_s3;
+  end
 
   // ---------------------------------------------------------------------------
   // ROOT TABLE
@@ -40,12 +84,12 @@ module uaru_route_lookup
   ) u_root_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_s0            (intake_route_key_s4.slot),
+      .slot_sm1           (root_slot_s3),
       .lookup_ram_rd_en_s0(root_ram_rd_en_s4),
       .lookup_ram_addr_s0 (root_ram_addr_s4),
       .ram_lookup_data_s2 (ram_root_data_s6),
       .ram_lookup_err_s2  (ram_root_err_s6),
-      .fabric_ram_head    (fabric_ram_head),
+      .fabric_ram_head    (route_ram_head),
       .ram_fabric_done    (ram_route_done[0]),
       .ram_fabric_rsp     (ram_route_rsp[0]),
       .fabric_ram_init    (fabric_ram_init),
@@ -60,6 +104,7 @@ module uaru_route_lookup
       .root_ram_addr_s4   (root_ram_addr_s4),
       .ram_root_data_s6   (ram_root_data_s6),
       .ram_root_err_s6    (ram_root_err_s6),
+      .root_level_slot_s6 (level_slot[2]),
       .root_level_walk_s7 (level_walk[2])
   );
 
@@ -83,12 +128,12 @@ module uaru_route_lookup
     ) u_ram (
         .clk                (clk),
         .rst_n              (rst_n),
-        .slot_s0            (level_walk[k].key.slot),
+        .slot_sm1           (level_slot[k]),
         .lookup_ram_rd_en_s0(level_ram_rd_en),
         .lookup_ram_addr_s0 (level_ram_addr),
         .ram_lookup_data_s2 (ram_level_node),
         .ram_lookup_err_s2  (ram_level_err),
-        .fabric_ram_head    (fabric_ram_head),
+        .fabric_ram_head    (route_ram_head),
         .ram_fabric_done    (ram_route_done[k-1]),
         .ram_fabric_rsp     (ram_route_rsp[k-1]),
         .fabric_ram_init    (fabric_ram_init),
@@ -105,6 +150,7 @@ module uaru_route_lookup
         .level_ram_addr_s0   (level_ram_addr),
         .ram_level_node_s2   (ram_level_node),
         .ram_level_err_s2    (ram_level_err),
+        .level_child_slot_s2 (level_slot[k+1]),
         .level_child_walk_s3 (level_walk[k+1])
     );
   end
@@ -124,12 +170,12 @@ module uaru_route_lookup
   ) u_result_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_s0            (level_walk[NumTrieLevel+1].key.slot),
+      .slot_sm1           (level_slot[NumTrieLevel+1]),
       .lookup_ram_rd_en_s0(result_ram_rd_en_s37),
       .lookup_ram_addr_s0 (result_ram_addr_s37),
       .ram_lookup_data_s2 (ram_result_data_s39),
       .ram_lookup_err_s2  (ram_result_err_s39),
-      .fabric_ram_head    (fabric_ram_head),
+      .fabric_ram_head    (route_ram_head),
       .ram_fabric_done    (ram_route_done[ResultMem]),
       .ram_fabric_rsp     (ram_route_rsp[ResultMem]),
       .fabric_ram_init    (fabric_ram_init),

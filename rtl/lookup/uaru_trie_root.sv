@@ -12,6 +12,7 @@ module uaru_trie_root
     output logic        [RootAddrW-1:0] root_ram_addr_s4,
     input  logic        [TrieRootW-1:0] ram_root_data_s6,
     input  logic                        ram_root_err_s6,
+    output slot_t                       root_level_slot_s6,
     output trie_walk_t                  root_level_walk_s7
 );
 
@@ -42,6 +43,7 @@ module uaru_trie_root
       .level_ram_addr_s0   (root_ram_addr_s4),
       .ram_level_node_s2   (root_s6.node),
       .ram_level_err_s2    (ram_root_err_s6),
+      .level_child_slot_s2 (root_level_slot_s6),
       .level_child_walk_s3 (level_root_walk_s7)
   );
 

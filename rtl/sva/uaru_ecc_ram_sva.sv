@@ -4,13 +4,14 @@ module uaru_ecc_ram_sva
   import uaru_pkg::*;
 #(
     parameter int unsigned Depth = 1024,
+    parameter int unsigned HeadDelay = 1,
     localparam int unsigned RamAddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     // A checker watches only some fields of the buses it is given
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                       clk,
     input logic                       rst_n,
-    input slot_t                      slot_s0,
+    input slot_t                      slot_sm1,
     input logic                       lookup_ram_rd_en_s0,
     input logic        [RamAddrW-1:0] lookup_ram_addr_s0,
     input maint_head_t                fabric_ram_head,
@@ -18,9 +19,18 @@ module uaru_ecc_ram_sva
     input maint_rsp_t                 ram_fabric_rsp,
     input init_bus_t                  fabric_ram_init,
     input ecc_event_t                 ram_fabric_ecc,
+    input logic                       perform_sm1,
     input logic                       maint_hit_s0
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // The slot at the access stage is the one seen a cycle earlier
+  slot_t slot_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_s0 <= '0;
+    else slot_s0 <= slot_sm1;
+  end
 
   // LOOKUP PORT
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -40,7 +50,20 @@ module uaru_ecc_ram_sva
       slot_s0
   ));
 
-  // Done is registered, and the head still up in the next cycle is not performed again
+  // The decision one stage ahead is the access of the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) perform_sm1 |=> maint_hit_s0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) maint_hit_s0 |-> $past(perform_sm1));
+
+  // The head must not move between the decision and the access
+  assert property (@(posedge clk) disable iff (!rst_n)
+    maint_hit_s0 |-> fabric_ram_head.valid && fabric_ram_head.req == $past(fabric_ram_head.req));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(maint_hit_s0 && fabric_ram_init.active));
+
+  // Done is registered, and the head is not performed again until the next
+  // head has had time to arrive
   assert property (@(posedge clk) disable iff (!rst_n)
     maint_hit_s0 |=> ram_fabric_done.valid && ram_fabric_done.seq == $past(
       slot_s0.seq
@@ -52,7 +75,9 @@ module uaru_ecc_ram_sva
       maint_hit_s0
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) ram_fabric_done.valid |-> !maint_hit_s0);
+  for (genvar delay = 0; delay <= HeadDelay + 1; delay++) begin : g_settle
+    assert property (@(posedge clk) disable iff (!rst_n) maint_hit_s0 |-> ##delay !perform_sm1);
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
     !ram_fabric_done.valid |-> ram_fabric_done == '0);
@@ -75,11 +100,12 @@ module uaru_ecc_ram_sva
 endmodule
 
 bind uaru_ecc_ram uaru_ecc_ram_sva #(
-    .Depth(Depth)
+    .Depth    (Depth),
+    .HeadDelay(HeadDelay)
 ) u_uaru_ecc_ram_sva (
     .clk                (clk),
     .rst_n              (rst_n),
-    .slot_s0            (slot_s0),
+    .slot_sm1           (slot_sm1),
     .lookup_ram_rd_en_s0(lookup_ram_rd_en_s0),
     .lookup_ram_addr_s0 (lookup_ram_addr_s0),
     .fabric_ram_head    (fabric_ram_head),
@@ -87,5 +113,6 @@ bind uaru_ecc_ram uaru_ecc_ram_sva #(
     .ram_fabric_rsp     (ram_fabric_rsp),
     .fabric_ram_init    (fabric_ram_init),
     .ram_fabric_ecc     (ram_fabric_ecc),
+    .perform_sm1        (perform_sm1),
     .maint_hit_s0       (maint_hit_s0)
 );

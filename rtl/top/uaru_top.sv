@@ -263,6 +263,7 @@ module uaru_top
   uaru_route_lookup u_route_lookup (
     .clk                   (clk),
     .rst_n                 (rst_sync_n),
+    .intake_route_slot_s1  (intake_fabric_slot_s1),
     .intake_route_key_s4   (intake_route_key_s4),
     .fabric_ram_head       (fabric_ram_head),
     .fabric_ram_init       (fabric_ram_init),

@@ -8,7 +8,7 @@ module tb_ecc_ram
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
-    input  slot_t                   slot_s0,
+    input  slot_t                   slot_sm1,
     input  logic                    lookup_ram_rd_en_s0,
     input  logic        [AddrW-1:0] lookup_ram_addr_s0,
     output logic        [DataW-1:0] ram_lookup_data_s2,
@@ -27,7 +27,7 @@ module tb_ecc_ram
   ) u_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_s0            (slot_s0),
+      .slot_sm1           (slot_sm1),
       .lookup_ram_rd_en_s0(lookup_ram_rd_en_s0),
       .lookup_ram_addr_s0 (lookup_ram_addr_s0),
       .ram_lookup_data_s2 (ram_lookup_data_s2),

@@ -1,6 +1,6 @@
-"""uaru_ecc_ram against a cycle model: perform rule, done one cycle after the access, no
-access in the cycle after one, responses two cycles after the access, raw access, lookup
-reads, ECC events and init."""
+"""uaru_ecc_ram against a cycle model: perform decision one stage ahead of the access, done
+one cycle after the access, no decision until the next head can have arrived, responses two
+cycles after the access, raw access, lookup reads, ECC events and init."""
 
 import random
 
@@ -19,6 +19,7 @@ DEPTH = 300
 WIDTH = 72
 MEM_ID = 11  # MEM_ROUTE_RESULT
 CHECK_W = ref.hamming_bits(WIDTH) + 1
+HEAD_DELAY = 1  # the head copy register in front of the memory
 
 
 def decode(data, check):
@@ -49,6 +50,9 @@ class Model:
 
 
 class Bench:
+    """Each step drives the slot one stage before the access stage, the lookup of the slot
+    now at the access stage, the head and the init bus."""
+
     def __init__(self, dut):
         self.dut = dut
         self.model = Model()
@@ -59,22 +63,34 @@ class Bench:
         self.lookups = 0
         self.events = 0
         self.responses = 0
-        self.expected_done = 0  # registered done for the next cycle
         self.masked = 0
+        self.access = None  # head decided in the previous cycle
+        self.settle = [None] * (HEAD_DELAY + 1)  # done slots, newest first
+        self.slot_s0 = None
 
     def idle_inputs(self):
         dut = self.dut
-        dut.slot_s0.value = 0
+        dut.slot_sm1.value = 0
         dut.lookup_ram_rd_en_s0.value = 0
         dut.lookup_ram_addr_s0.value = 0
         dut.fabric_ram_head.value = 0
         dut.fabric_ram_init.value = 0
 
+    def clear_state(self):
+        self.model.pending = []
+        self.access = None
+        self.settle = [None] * (HEAD_DELAY + 1)
+        self.slot_s0 = None
+
+    def key_at_s0(self):
+        return self.slot_s0 is not None and self.slot_s0["valid"] and self.slot_s0["key"]
+
     async def step(self, slot, lookup_addr=None, head=None, init_addr=None):
         """Drive one cycle and check every output against the model."""
         dut = self.dut
+        assert lookup_addr is None or self.key_at_s0(), "lookup without a key at stage 0"
         await FallingEdge(dut.clk)
-        dut.slot_s0.value = SLOT.pack(**slot)
+        dut.slot_sm1.value = SLOT.pack(**slot)
         dut.lookup_ram_rd_en_s0.value = int(lookup_addr is not None)
         dut.lookup_ram_addr_s0.value = lookup_addr or 0
         dut.fabric_ram_head.value = MAINT_HEAD.pack(**head) if head else 0
@@ -82,31 +98,38 @@ class Bench:
                                      if init_addr is not None else 0)
         await Timer(1, unit="ns")
 
-        # perform rule, never in the cycle after an access
+        # done of the access one cycle ago
+        done_slot = self.settle[0]
+        expected_done = (MAINT_DONE.pack(valid=1, seq=done_slot["seq"],
+                                         key_num=done_slot["key_num"]) if done_slot else 0)
+        done = int(dut.ram_fabric_done.value)
+        assert done == expected_done, (self.cycle, MAINT_DONE.unpack(done),
+                                       MAINT_DONE.unpack(expected_done))
+
+        # decision for the next cycle, held off from the decision until the next head
+        # can have arrived
         eligible = (head is not None and head["valid"] and init_addr is None
                     and MAINT_REQ.unpack(head["req"])["mem"] == MEM_ID
                     and slot["valid"] and not slot["key"]
                     and seq_ge(slot["seq"], head["min_seq"]))
-        hit = eligible and not self.expected_done
-        if eligible and not hit:
+        blocked = self.access is not None or any(item is not None for item in self.settle)
+        decide = eligible and not blocked
+        if eligible and blocked:
             self.masked += 1
-        done = int(dut.ram_fabric_done.value)
-        assert done == self.expected_done, (self.cycle, MAINT_DONE.unpack(done),
-                                            MAINT_DONE.unpack(self.expected_done))
-        self.expected_done = 0
-        if hit:
-            self.expected_done = MAINT_DONE.pack(valid=1, seq=slot["seq"],
-                                                 key_num=slot["key_num"])
-            self.performed += 1
 
         # model the access of this cycle, results due two cycles later
         model = self.model
         due = self.cycle + 2
+        accessed = self.access
         if init_addr is not None:
+            assert accessed is None
             if init_addr < DEPTH:
                 model.words[init_addr] = (0, 0)
-        elif hit:
-            req = MAINT_REQ.unpack(head["req"])
+        elif accessed is not None:
+            access_head, access_slot = accessed
+            assert head is not None and head["req"] == access_head["req"], \
+                "the head must not move between the decision and the access"
+            req = MAINT_REQ.unpack(access_head["req"])
             in_range = req["addr"] < DEPTH
             if req["write"]:
                 if in_range:
@@ -120,6 +143,12 @@ class Bench:
         elif lookup_addr is not None:
             data, check = model.read(lookup_addr)
             model.pending.append((due, "lookup", (lookup_addr, data, check)))
+
+        self.settle = [accessed[1] if accessed else None] + self.settle[:-1]
+        self.access = (head, slot) if decide else None
+        if decide:
+            self.performed += 1
+        self.slot_s0 = slot
         await RisingEdge(dut.clk)
         await Timer(1, unit="ns")
         self.cycle += 1
@@ -192,6 +221,17 @@ async def reset_and_init(dut, bench):
         await bench.step(dict(valid=0, key=0, seq=0, key_num=0), init_addr=addr)
 
 
+async def perform(bench, head, seq, lookup_addr=None):
+    """A bubble that takes the head, the access cycle with the head still up, and two
+    cycles without a head as the arbiter and the head copy leave them."""
+    performed = bench.performed
+    await bench.step(bench.bubble(seq=seq), head=head, lookup_addr=lookup_addr)
+    assert bench.performed == performed + 1
+    await bench.step(bench.key(), head=head)
+    await bench.step(bench.key())
+    await bench.step(bench.key())
+
+
 @cocotb.test()
 async def ecc_ram_directed(dut):
     """Perform rule, raw access and error reporting, case by case."""
@@ -200,6 +240,7 @@ async def ecc_ram_directed(dut):
     step = bench.step
 
     # cleared words read as zero with no error
+    await step(bench.key())
     for addr in (0, 1, DEPTH - 1):
         await step(bench.key(), lookup_addr=addr)
 
@@ -207,64 +248,93 @@ async def ecc_ram_directed(dut):
     write = head_of(100, addr=7, write=1, wdata=0x123456789ABCDEF01)
     await step(bench.key(), head=write)
     await step(bench.bubble(seq=99), head=write)
+    assert bench.performed == 0
     await step(bench.bubble(seq=100), head=write)
     assert bench.performed == 1
-    # the head is still up in the cycle after the access and is not performed again
+    # the head is still up in the access cycle, in the done cycle and in the cycle
+    # before the next head reaches the copy, and is not performed again
     await step(bench.bubble(seq=101), head=write)
-    assert bench.performed == 1 and bench.masked == 1
+    await step(bench.bubble(seq=102), head=write)
+    await step(bench.bubble(seq=103), head=write)
+    assert bench.performed == 1 and bench.masked == 3
     # another memory's head and an invalid head are ignored
-    await step(bench.bubble(seq=102), head=head_of(100, mem=12, write=1, addr=7))
-    await step(bench.bubble(seq=103), head=head_of(100, valid=0, write=1, addr=7))
+    await step(bench.bubble(seq=104), head=head_of(100, mem=12, write=1, addr=7))
+    await step(bench.bubble(seq=105), head=head_of(100, valid=0, write=1, addr=7))
     assert bench.performed == 1
+    await step(bench.key())
     await step(bench.key(), lookup_addr=7)
     await step(bench.key())
     await step(bench.key())
 
-    # reads through the maintenance port, corrected and raw, each after a cycle
-    # without a head as the arbiter leaves it
-    await step(bench.bubble(seq=104), head=head_of(100, requester=REQ_HOST, addr=7))
-    await step(bench.key())
-    await step(bench.bubble(seq=106), head=head_of(100, requester=REQ_HOST, addr=7, raw=1))
-    await step(bench.key())
+    # reads through the maintenance port, corrected and raw
+    await perform(bench, head_of(100, requester=REQ_HOST, addr=7), 106)
+    await perform(bench, head_of(100, requester=REQ_HOST, addr=7, raw=1), 107)
     await step(bench.key())
 
     # raw writes that plant single and double errors
     data = 0xFEDCBA9876543210AA
     check = ref.encode(data, WIDTH)
-    await step(bench.bubble(seq=110), head=head_of(
-        105, requester=REQ_HOST, addr=20, write=1, raw=1, wdata=data ^ (1 << 5), wcheck=check))
-    await step(bench.key())
-    await step(bench.bubble(seq=111), head=head_of(
-        105, requester=REQ_HOST, addr=21, write=1, raw=1, wdata=data ^ 3, wcheck=check))
-    await step(bench.key())
-    await step(bench.bubble(seq=112), head=head_of(
-        105, requester=REQ_HOST, addr=22, write=1, raw=1, wdata=data, wcheck=check ^ 1))
-    await step(bench.key())
+    await perform(bench, head_of(105, requester=REQ_HOST, addr=20, write=1, raw=1,
+                                 wdata=data ^ (1 << 5), wcheck=check), 110)
+    await perform(bench, head_of(105, requester=REQ_HOST, addr=21, write=1, raw=1,
+                                 wdata=data ^ 3, wcheck=check), 111)
+    await perform(bench, head_of(105, requester=REQ_HOST, addr=22, write=1, raw=1,
+                                 wdata=data, wcheck=check ^ 1), 112)
     for addr in (20, 21, 22):
         await step(bench.key(), lookup_addr=addr)
-    await step(bench.bubble(seq=113), head=head_of(105, requester=REQ_SCRUB, addr=21, raw=1))
-    await step(bench.key())
-    await step(bench.bubble(seq=114), head=head_of(105, requester=REQ_SCRUB, addr=20))
-    await step(bench.key())
+    await perform(bench, head_of(105, requester=REQ_SCRUB, addr=21, raw=1), 113)
+    await perform(bench, head_of(105, requester=REQ_SCRUB, addr=20), 114)
     await step(bench.key())
 
     # out-of-range accesses are performed without touching the array
-    await step(bench.bubble(seq=120), head=head_of(115, addr=DEPTH + 5, write=1, wdata=5))
-    await step(bench.key())
-    await step(bench.bubble(seq=121), head=head_of(115, addr=DEPTH + 5))
-    await step(bench.key(), lookup_addr=DEPTH - 1)
-    await step(bench.key())
+    await perform(bench, head_of(115, addr=DEPTH + 5, write=1, wdata=5), 120)
+    await perform(bench, head_of(115, addr=DEPTH + 5), 121, lookup_addr=DEPTH - 1)
     await step(bench.key())
 
+    # a lookup in the decision cycle of a maintenance access
+    await step(bench.key())
+    await perform(bench, head_of(115, addr=8, write=1, wdata=99), 122, lookup_addr=8)
+    await step(bench.key(), lookup_addr=8)
+
     # the seq compare wraps modulo 2**16
-    await step(bench.bubble(seq=3), head=head_of(0xFFF0, addr=9, write=1, wdata=77))
+    await perform(bench, head_of(0xFFF0, addr=9, write=1, wdata=77), 3)
     await step(bench.key(), lookup_addr=9)
     await step(bench.key())
     await step(bench.key())
-    assert bench.performed == 11, bench.performed
-    assert bench.masked == 1, bench.masked
+    assert bench.performed == 12, bench.performed
+    assert bench.masked == 3, bench.masked
     assert bench.events == 5, bench.events
     assert bench.responses == 5, bench.responses
+
+
+def random_head(bench, rng):
+    """The head of a decided access stays up for its access cycle. Otherwise any head."""
+    if bench.access is not None:
+        return bench.access[0]
+    write = rng.random() < 0.5
+    raw = rng.random() < 0.3
+    data = rng.getrandbits(WIDTH)
+    check = ref.encode(data, WIDTH)
+    if raw:
+        for _ in range(rng.choice([0, 1, 1, 2])):
+            position = rng.randrange(ref.code_length(WIDTH))
+            data, check = ref.flip(data, check, WIDTH, position)
+    return head_of(
+        (bench.seq + rng.randrange(-6, 3)) & 0xFFFF,
+        requester=rng.choice([REQ_HOST, REQ_ROUTE, REQ_SCRUB]),
+        mem=MEM_ID if rng.random() < 0.8 else 12,
+        addr=rng.randrange(DEPTH + 8) if rng.random() < 0.1 else rng.randrange(40),
+        write=int(write), raw=int(raw), wdata=data, wcheck=check)
+
+
+async def random_cycles(bench, rng, count, head_rate=0.7):
+    for _ in range(count):
+        lookup = rng.randrange(40) if bench.key_at_s0() and rng.random() < 0.7 else None
+        slot = bench.key() if rng.random() < 0.5 else bench.bubble()
+        head = None
+        if bench.access is not None or rng.random() < head_rate:
+            head = random_head(bench, rng)
+        await bench.step(slot, lookup_addr=lookup, head=head)
 
 
 @cocotb.test()
@@ -273,56 +343,17 @@ async def ecc_ram_random(dut):
     rng = random.Random(5)
     bench = Bench(dut)
     await reset_and_init(dut, bench)
-    for _ in range(4000):
-        if rng.random() < 0.5:
-            slot = bench.key()
-            lookup = rng.randrange(DEPTH) if rng.random() < 0.7 else None
-        else:
-            slot = bench.bubble()
-            lookup = None
-        head = None
-        if rng.random() < 0.7:
-            write = rng.random() < 0.5
-            raw = rng.random() < 0.3
-            data = rng.getrandbits(WIDTH)
-            check = ref.encode(data, WIDTH)
-            if raw:
-                for _ in range(rng.choice([0, 1, 1, 2])):
-                    position = rng.randrange(ref.code_length(WIDTH))
-                    data, check = ref.flip(data, check, WIDTH, position)
-            head = head_of(
-                (bench.seq + rng.randrange(-6, 3)) & 0xFFFF,
-                requester=rng.choice([REQ_HOST, REQ_ROUTE, REQ_SCRUB]),
-                mem=MEM_ID if rng.random() < 0.8 else 12,
-                addr=rng.randrange(DEPTH + 8) if rng.random() < 0.1 else rng.randrange(40),
-                write=int(write), raw=int(raw), wdata=data, wcheck=check)
-        await bench.step(slot, lookup_addr=lookup if lookup is None else lookup % 40,
-                         head=head)
+    await random_cycles(bench, rng, 4000)
     dut._log.info("performed %d masked %d lookups %d responses %d events %d", bench.performed,
                   bench.masked, bench.lookups, bench.responses, bench.events)
-    assert bench.performed > 600 and bench.lookups > 800 and bench.events > 100
+    assert bench.performed > 400 and bench.lookups > 500 and bench.events > 100
     assert bench.masked > 100
-
-
-async def random_cycles(bench, rng, count):
-    for _ in range(count):
-        if rng.random() < 0.5:
-            slot = bench.key()
-            lookup = rng.randrange(40) if rng.random() < 0.7 else None
-        else:
-            slot = bench.bubble()
-            lookup = None
-        write = rng.random() < 0.5
-        data = rng.getrandbits(WIDTH)
-        head = head_of((bench.seq + rng.randrange(-6, 3)) & 0xFFFF, addr=rng.randrange(40),
-                       write=int(write), wdata=data)
-        await bench.step(slot, lookup_addr=lookup, head=head if rng.random() < 0.7 else None)
 
 
 @cocotb.test()
 async def ecc_ram_reset_mid_traffic(dut):
     """Reset drops reads in flight and keeps the array. The first cycle after reset
-    already performs an access."""
+    already decides an access."""
     rng = random.Random(6)
     bench = Bench(dut)
     await reset_and_init(dut, bench)
@@ -334,8 +365,7 @@ async def ecc_ram_reset_mid_traffic(dut):
     assert int(dut.ram_fabric_rsp.value) == 0
     assert int(dut.ram_fabric_ecc.value) == 0
     assert int(dut.ram_lookup_err_s2.value) == 0
-    bench.model.pending = []
-    bench.expected_done = 0
+    bench.clear_state()
     bench.idle_inputs()
     await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)
@@ -344,9 +374,12 @@ async def ecc_ram_reset_mid_traffic(dut):
     bench.cycle += 3
     performed = bench.performed
     slot = bench.bubble()
-    await bench.step(slot, head=head_of(slot["seq"], addr=3))
+    head = head_of(slot["seq"], addr=3)
+    await bench.step(slot, head=head)
     assert bench.performed == performed + 1
+    await bench.step(bench.key(), head=head)
     await random_cycles(bench, rng, 300)
+    await bench.step(bench.key())
     for addr in range(40):
         await bench.step(bench.key(), lookup_addr=addr)
 

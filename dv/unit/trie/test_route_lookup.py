@@ -19,6 +19,7 @@ from trie_model import (
     SRC_DEFAULT,
     SRC_NONE,
     SRC_TRIE,
+    SLOT,
     build_trie,
     lpm,
     mem_stage,
@@ -32,6 +33,7 @@ from trie_model import (
 )
 
 ROUTE_LATENCY = 36  # stage 40 output for a key presented at stage 4
+INTAKE_DELAY = 3  # stage 1 slot to the stage 4 record
 NUM_ROUTE_MEM = 12
 ECC_SRC_LOOKUP = 0
 INIT_WORDS = 512
@@ -62,6 +64,7 @@ class Bench:
         self.coverage = Counter()
         self.performed = []
         self.ecc_seen = 0
+        self.intake_stages = deque([None] * INTAKE_DELAY)
 
     def post(self, mem, addr, write, data=0, raw=False, check=0):
         self.queue.append(
@@ -86,7 +89,8 @@ class Bench:
         self.expected_rsp.clear()
 
     async def step(self, kind="idle", key=None, expect=None, rst_n=1):
-        """One cycle. kind is idle, bubble or key; expect is the route result of a key."""
+        """One cycle. kind is idle, bubble or key; expect is the route result of a key. The
+        slot enters at stage 1 and its record is presented at stage 4 three cycles later."""
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.rst_n.value = rst_n
@@ -99,6 +103,13 @@ class Bench:
             self.key_num += 1
         record = dict(key or {}) if kind == "key" else self.random_fill()
         record["slot"] = slot
+        dut.intake_route_slot_s1.value = SLOT.pack(slot)
+        if not rst_n:
+            # records still in the intake are lost with the reset
+            self.intake_stages = deque([None] * INTAKE_DELAY)
+        self.intake_stages.append((kind, record, expect))
+        kind, record, expect = self.intake_stages.popleft() or ("idle", self.idle_record(), None)
+        slot = record["slot"]
         dut.intake_route_key_s4.value = LOOKUP_KEY.pack(record)
 
         head = {"valid": 0, "min_seq": self.min_seq}
@@ -129,6 +140,20 @@ class Bench:
         self.check_out(rst_n)
         self.check_ecc()
         self.cycle += 1
+
+    def idle_record(self):
+        """Filler for stage 4 while the intake stages are still empty. It draws nothing
+        from the generator, so the stimulus stream stays the same."""
+        return {
+            "tag": 0,
+            "family": 0,
+            "vrf": 0,
+            "dst_addr": 0,
+            "flow_hash": 0,
+            "pkt_len": 0,
+            "route_enable": 0,
+            "slot": {"valid": 0, "key": 0, "seq": 0, "key_num": 0},
+        }
 
     def random_fill(self):
         return {
@@ -277,6 +302,7 @@ async def start(dut, rng):
     bench = Bench(dut, rng)
     dut.rst_n.value = 0
     dut.intake_route_key_s4.value = 0
+    dut.intake_route_slot_s1.value = 0
     dut.fabric_ram_head.value = 0
     dut.fabric_ram_init.value = 0
     for _ in range(3):
@@ -407,7 +433,7 @@ async def planted_errors(dut):
         want, reads = expectation(images, routes, key, bad={node})
         for index, (mem, addr) in enumerate(reads):
             if (mem, addr) in (node, result):
-                cycle = bench.cycle + mem_stage(mem) - 4 + 2
+                cycle = bench.cycle + INTAKE_DELAY + mem_stage(mem) - 4 + 2
                 bench.watch_ecc[(cycle, mem)] = (mem, addr, int((mem, addr) == node), ECC_SRC_LOOKUP)
         errors += want[0]
         await bench.step("key", key, want)

@@ -36,6 +36,7 @@ module uaru_trie_level_tb
       .level_ram_addr_s0   (first_tb_addr_s0),
       .ram_level_node_s2   (tb_first_node_s2),
       .ram_level_err_s2    (tb_first_err_s2),
+      .level_child_slot_s2 (),
       .level_child_walk_s3 (first_second_walk_s3)
   );
 
@@ -49,6 +50,7 @@ module uaru_trie_level_tb
       .level_ram_addr_s0   (second_tb_addr_s3),
       .ram_level_node_s2   (tb_second_node_s5),
       .ram_level_err_s2    (tb_second_err_s5),
+      .level_child_slot_s2 (),
       .level_child_walk_s3 (second_tb_walk_s6)
   );
 
