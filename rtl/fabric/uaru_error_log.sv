@@ -20,8 +20,74 @@ module uaru_error_log
   localparam int unsigned LogCountW = $clog2(LogDepth + 1);
   localparam int unsigned EventCountW = $clog2(NumEccPort + 1);
 
-  // PICK STAGE
-  // Both types are counted in full, and the lowest port of each type is logged
+  // GROUP PICK
+  // The ports are picked in groups of eight and the groups in the next cycle,
+  // so no stage selects across all ports. Both types are counted in full, and
+  // the lowest port of each type is logged.
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumGroup = (NumEccPort + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
+
+  ecc_event_t                   group_corr        [NumGroup];
+  ecc_event_t                   group_uncorr      [NumGroup];
+  logic       [GroupCountW-1:0] group_count_corr  [NumGroup];
+  logic       [GroupCountW-1:0] group_count_uncorr[NumGroup];
+  ecc_event_t                   group_corr_q      [NumGroup];  // valid bit unused
+  ecc_event_t                   group_uncorr_q    [NumGroup];
+  logic       [   NumGroup-1:0] group_corr_valid_q;
+  logic       [   NumGroup-1:0] group_uncorr_valid_q;
+  logic       [GroupCountW-1:0] group_count_corr_q  [NumGroup];
+  logic       [GroupCountW-1:0] group_count_uncorr_q[NumGroup];
+  logic       [   NumGroup-1:0] group_seen;
+  logic       [   NumGroup-1:0] group_seen_q;
+
+  for (genvar g = 0; g < NumGroup; g++) begin : g_group
+    always_comb begin
+      group_corr[g] = '0;
+      group_uncorr[g] = '0;
+      group_count_corr[g] = '0;
+      group_count_uncorr[g] = '0;
+      for (int unsigned i = g * GroupSize; i < (g + 1) * GroupSize && i < NumEccPort; i++) begin
+        if (ram_fabric_ecc[i].valid && ram_fabric_ecc[i].uncorr) begin
+          group_count_uncorr[g] = group_count_uncorr[g] + 1'b1;
+          if (!group_uncorr[g].valid) group_uncorr[g] = ram_fabric_ecc[i];
+        end
+        if (ram_fabric_ecc[i].valid && !ram_fabric_ecc[i].uncorr) begin
+          group_count_corr[g] = group_count_corr[g] + 1'b1;
+          if (!group_corr[g].valid) group_corr[g] = ram_fabric_ecc[i];
+        end
+      end
+    end
+
+    assign group_seen[g] = group_corr[g].valid || group_uncorr[g].valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_seen_q[g]         <= 1'b0;
+        group_corr_valid_q[g]   <= 1'b0;
+        group_uncorr_valid_q[g] <= 1'b0;
+        group_count_corr_q[g]   <= '0;
+        group_count_uncorr_q[g] <= '0;
+      end else if (group_seen[g] || group_seen_q[g]) begin
+        group_seen_q[g]         <= group_seen[g];
+        group_corr_valid_q[g]   <= group_corr[g].valid;
+        group_uncorr_valid_q[g] <= group_uncorr[g].valid;
+        group_count_corr_q[g]   <= group_count_corr[g];
+        group_count_uncorr_q[g] <= group_count_uncorr[g];
+      end
+    end
+
+    // Event fields are read only with their valid bit
+    always_ff @(posedge clk) begin
+      if (group_corr[g].valid) group_corr_q[g] <= group_corr[g];
+    end
+
+    always_ff @(posedge clk) begin
+      if (group_uncorr[g].valid) group_uncorr_q[g] <= group_uncorr[g];
+    end
+  end
+
+  // FINAL PICK
   ecc_event_t                   pick_corr;
   ecc_event_t                   pick_uncorr;
   logic       [EventCountW-1:0] count_corr;
@@ -32,15 +98,11 @@ module uaru_error_log
     pick_uncorr = '0;
     count_corr = '0;
     count_uncorr = '0;
-    for (int unsigned i = 0; i < NumEccPort; i++) begin
-      if (ram_fabric_ecc[i].valid && ram_fabric_ecc[i].uncorr) begin
-        count_uncorr = count_uncorr + 1'b1;
-        if (!pick_uncorr.valid) pick_uncorr = ram_fabric_ecc[i];
-      end
-      if (ram_fabric_ecc[i].valid && !ram_fabric_ecc[i].uncorr) begin
-        count_corr = count_corr + 1'b1;
-        if (!pick_corr.valid) pick_corr = ram_fabric_ecc[i];
-      end
+    for (int unsigned g = 0; g < NumGroup; g++) begin
+      count_corr = count_corr + EventCountW'(group_count_corr_q[g]);
+      count_uncorr = count_uncorr + EventCountW'(group_count_uncorr_q[g]);
+      if (!pick_corr.valid && group_corr_valid_q[g]) pick_corr = group_corr_q[g];
+      if (!pick_uncorr.valid && group_uncorr_valid_q[g]) pick_uncorr = group_uncorr_q[g];
     end
   end
 

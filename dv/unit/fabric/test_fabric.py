@@ -98,7 +98,8 @@ class OrderBench:
             mem = rng.choice(list(self.mems))
         return dict(requester=requester, mem=mem, addr=rng.randrange(1 << 12),
                     write=int(rng.random() < 0.6), raw=int(rng.random() < 0.1),
-                    commit=int(rng.random() < 0.2), wcheck=rng.getrandbits(16),
+                    commit=int(rng.random() < 0.2), clear=0, flip=0,
+                    wcheck=rng.getrandbits(16),
                     wdata=rng.getrandbits(64))
 
     async def cycle_once(self, bubble_prob, post_prob, others_prob):
@@ -236,7 +237,7 @@ async def arbiter_upstream_after_downstream(dut):
     rng = random.Random(22)
     await reset(dut)
     bench = OrderBench(dut, rng, {0: 4, 12: 47, 5: 19})
-    for _ in range(1500):
+    for _ in range(2000):
         await bench.cycle_once(0.125, 0.6, 0.0)
     await bench.drain(2000)
     assert len(bench.posted) > 100
@@ -346,7 +347,7 @@ class ErrorLogModel:
         self.queues = {1: [], 0: []}  # uncorr flag -> list of entries
         self.overflow = {1: 0, 0: 0}
         self.counters = {1: 0, 0: 0}
-        self.pipe = []  # events of the previous cycle
+        self.pipe = [[], []]  # events of the last two cycles, oldest first
         self.irq = {1: 0, 0: 0}
         self.irq_overflow = 0
 
@@ -368,9 +369,9 @@ class ErrorLogModel:
 
     def edge(self, events, pop, clear):
         """Clock edge: events are this cycle's port inputs, pop and clear this cycle's CSR
-        strobes. Events reach the queues one edge later."""
-        picked = self.pipe
-        self.pipe = events
+        strobes. Events reach the queues two edges later, after the group and final picks."""
+        picked = self.pipe[0]
+        self.pipe = [self.pipe[1], events]
         pop_uncorr = pop and bool(self.queues[1])
         pop_corr = pop and not self.queues[1] and bool(self.queues[0])
         overflow_pulse = 0
