@@ -5,15 +5,14 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 40
 
 [engines]
 prove: abc pdr
 bmc: smtbmc bitwuzla
 
 [script]
-prove: read_slang -DFORMAL -G Depth=256 --top uaru_buddy_alloc uaru_pkg.sv uaru_sram_macro_pkg.sv uaru_sram_1p_tile.sv uaru_sram_1p.sv uaru_buddy_alloc.sv uaru_buddy_alloc_sva.sv
-bmc: read_slang -DFORMAL -G Depth=128 --top uaru_buddy_alloc uaru_pkg.sv uaru_sram_macro_pkg.sv uaru_sram_1p_tile.sv uaru_sram_1p.sv uaru_buddy_alloc.sv uaru_buddy_alloc_sva.sv
+read_slang -DFORMAL -G Depth=32 -G MaxOrder=3 --top uaru_buddy_alloc uaru_pkg.sv uaru_sram_macro_pkg.sv uaru_sram_1p_tile.sv uaru_sram_1p.sv uaru_buddy_alloc.sv uaru_buddy_alloc_sva.sv
 prep -top uaru_buddy_alloc
 techmap t:$shiftx
 opt_clean

@@ -2,10 +2,11 @@
 /* verilator lint_off SYNCASYNCNET */
 module uaru_buddy_alloc_sva #(
     parameter int unsigned Depth = 1024,
+    parameter int unsigned MaxOrder = 6,
     localparam int unsigned AddrW = $clog2(Depth),
-    localparam int unsigned NumOrder = 7,
+    localparam int unsigned NumOrder = MaxOrder + 1,
     localparam int unsigned OrderW = uaru_pkg::BlockOrderW,
-    localparam int unsigned SuperWords = uaru_pkg::MaxBlockWords,
+    localparam int unsigned SuperWords = 2 ** MaxOrder,
     localparam int unsigned NumSuper = Depth / SuperWords,
     localparam int unsigned SuperW = (NumSuper > 1) ? $clog2(NumSuper) : 1
 ) (
@@ -33,8 +34,10 @@ module uaru_buddy_alloc_sva #(
     input logic [     AddrW-1:0] reserve_addr_q          [NumOrder]
 );
 
-  localparam int unsigned AllocCycles = 6;  // acceptance to response
-  localparam int unsigned BusyCycles = 5;  // longest run with the ports closed after init
+  localparam int unsigned AllocCycles = 8;  // acceptance to response
+  localparam int unsigned BusyCycles = 8;  // longest run with the ports closed after init
+  localparam int unsigned RefillCycles = 10;  // idle to idle for one refill
+  localparam int unsigned RefillBound = NumOrder * RefillCycles;
   localparam int unsigned ShadowLimit = 4096;
 
   function automatic int unsigned order_slot(input logic [OrderW-1:0] order);
@@ -114,21 +117,17 @@ module uaru_buddy_alloc_sva #(
 
   // Clear aligned blocks of every order in one map row, flagged at the block's
   // first word
-  localparam logic [SuperWords-1:0] StartMask[NumOrder] = '{
-      64'hFFFF_FFFF_FFFF_FFFF,
-      64'h5555_5555_5555_5555,
-      64'h1111_1111_1111_1111,
-      64'h0101_0101_0101_0101,
-      64'h0001_0001_0001_0001,
-      64'h0000_0001_0000_0001,
-      64'h0000_0000_0000_0001
-  };
+  function automatic logic [SuperWords-1:0] start_mask(input int unsigned order);
+    logic [SuperWords-1:0] mask;
+    for (int i = 0; i < SuperWords; i++) mask[i] = (i % (1 << order)) == 0;
+    return mask;
+  endfunction
 
   function automatic void row_clear(input logic [SuperWords-1:0] row,
                                     output logic [SuperWords-1:0] clear[NumOrder]);
     clear[0] = ~row;
     for (int j = 1; j < NumOrder; j++) begin
-      clear[j] = clear[j-1] & (clear[j-1] >> (1 << (j - 1))) & StartMask[j];
+      clear[j] = clear[j-1] & (clear[j-1] >> (1 << (j - 1))) & start_mask(j);
     end
   endfunction
 
@@ -150,11 +149,11 @@ module uaru_buddy_alloc_sva #(
   // ---------------------------------------------------------------------------
   // SHADOW OWNERSHIP
   // ---------------------------------------------------------------------------
-  // Simulation of banks up to ShadowLimit words keeps a shadow of every word
-  // and every map row. The formal runs follow one word and its map row,
-  // chosen freely and held, which proves the same checks for every word at a
-  // small fraction of the state. Larger banks follow one fixed word, because
-  // a shadow of a full-size bank costs too much simulation time.
+  // Banks up to ShadowLimit words keep a shadow of every word and every map
+  // row. Larger banks follow one word and its map row, because a shadow of a
+  // full-size bank costs too much simulation time. A formal run at that size
+  // chooses the word freely and holds it, which proves the same checks for
+  // every word.
   logic double_grant;  // a handed-out word was already out
   logic tile_ok;  // map bits equal handed-out words plus reserves
   logic reserve_clash;  // reserves meet each other or a handed-out word
@@ -162,11 +161,7 @@ module uaru_buddy_alloc_sva #(
   logic count_ok;
   logic free_unowned;  // the engine returns a word it does not hold
 
-`ifdef FORMAL
-  localparam bit Watch = 1'b1;
-`else
   localparam bit Watch = (Depth > ShadowLimit);
-`endif
 
   if (Watch) begin : g_watch
     localparam int unsigned OffsetW = $clog2(SuperWords);
@@ -238,7 +233,7 @@ module uaru_buddy_alloc_sva #(
     function automatic bank_bits_t block_bits(input logic [AddrW-1:0] addr,
                                               input logic [OrderW-1:0] order);
       logic [SuperWords:0] ones;
-      ones = (SuperWords + 1)'((65'd1 << (65'd1 << order)) - 65'd1);
+      ones = ((SuperWords + 1)'(1) << ((SuperWords + 1)'(1) << order)) - 1'b1;
       return bank_bits_t'(ones) << addr;
     endfunction
 
@@ -350,6 +345,43 @@ module uaru_buddy_alloc_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(init_cycles_q) <= NumSuper);
 
   // ---------------------------------------------------------------------------
+  // RESERVE REFILL
+  // ---------------------------------------------------------------------------
+  // A missing reserve is refillable while some maximal free block of its order
+  // or larger is in the pool. The summary bitmaps are checked against the map
+  // above, so they stand for the pool here.
+  logic [NumOrder-1:0] pool_large;
+  logic [NumOrder-1:0] refillable;
+
+  always_comb begin
+    logic any;
+    any = 1'b0;
+    for (int j = NumOrder - 1; j >= 0; j--) begin
+      any = any || (avail_q[j] != '0);
+      pool_large[j] = any;
+    end
+  end
+
+  assign refillable = pool_large & ~reserve_valid_q;
+
+  // No allocation request is taken while a reserve could be refilled
+  assert property (@(posedge clk) disable iff (!rst_n) !(alloc_accept && (refillable != '0)));
+
+  // Every refillable reserve is back within the bound, counted from the last
+  // free, which goes first
+  for (genvar j = 0; j < NumOrder; j++) begin : g_refill
+    logic [7:0] refill_wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) refill_wait_q <= '0;
+      else if (!refillable[j] || free_accept || !alloc_engine_ready) refill_wait_q <= '0;
+      else if (refill_wait_q != '1) refill_wait_q <= refill_wait_q + 1'b1;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) int'(refill_wait_q) <= RefillBound);
+  end
+
+  // ---------------------------------------------------------------------------
   // ENGINE SIDE
   // ---------------------------------------------------------------------------
   // Assumed by the formal runs, checked in simulation.
@@ -387,7 +419,8 @@ module uaru_buddy_alloc_sva #(
 endmodule
 
 bind uaru_buddy_alloc uaru_buddy_alloc_sva #(
-    .Depth(Depth)
+    .Depth   (Depth),
+    .MaxOrder(MaxOrder)
 ) u_uaru_buddy_alloc_sva (
     .clk                     (clk),
     .rst_n                   (rst_n),

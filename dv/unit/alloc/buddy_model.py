@@ -60,3 +60,18 @@ class BuddyModel:
             for word in range(addr, addr + (1 << order)):
                 self.free[word] = True
         return order
+
+    def refillable(self):
+        """Orders whose reserve is gone while the pool holds a block that large or larger."""
+        return [order for order in range(NUM_ORDER)
+                if self.reserves[order] is None and self.pool_has(order)]
+
+    def refill(self, order, addr):
+        """The allocator took a block of the pool for a missing reserve."""
+        size = 1 << order
+        assert self.reserves[order] is None, f"order {order} reserve was not missing"
+        assert addr % size == 0, f"reserve {addr:#x} of order {order} is not aligned"
+        assert all(self.free[addr:addr + size]), f"reserve {addr:#x}/{order} was not free"
+        for word in range(addr, addr + size):
+            self.free[word] = False
+        self.reserves[order] = addr

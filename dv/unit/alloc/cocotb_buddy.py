@@ -8,8 +8,10 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from buddy_model import NUM_ORDER, BuddyModel
 
-ALLOC_LIMIT = 8  # cycles from acceptance to response, with margin over the design's 6
-READY_LIMIT = 64
+ALLOC_LIMIT = 10  # cycles from acceptance to response, with margin over the design's 8
+READY_LIMIT = 96
+REFILL_CYCLES = 10  # one refill, idle to idle
+
 
 
 async def transfer(dut, valid, ready):
@@ -47,8 +49,32 @@ async def start(dut):
     return BuddyModel(depth)
 
 
+async def sync_reserves(dut, model):
+    """Wait until the allocator has been idle for two cycles, then take over the reserves it
+    refilled. Every reserve the pool could refill must have been refilled by then. Returns
+    the cycles waited."""
+    idle = 0
+    waited = 0
+    while idle < 2:
+        assert waited < READY_LIMIT + REFILL_CYCLES * NUM_ORDER, "allocator never settled"
+        idle = idle + 1 if int(dut.alloc_engine_free_ready.value) else 0
+        await FallingEdge(dut.clk)
+        waited += 1
+    valid = int(dut.reserve_valid_q.value)
+    for order in range(NUM_ORDER):
+        if model.reserves[order] is None and (valid >> order) & 1:
+            model.refill(order, int(dut.reserve_addr_q[order].value))
+    assert not model.refillable(), f"reserves {model.refillable()} not refilled"
+    for order in range(NUM_ORDER):
+        assert ((valid >> order) & 1) == (model.reserves[order] is not None), order
+        if model.reserves[order] is not None:
+            assert int(dut.reserve_addr_q[order].value) == model.reserves[order], order
+    return waited
+
+
 async def alloc(dut, model, order, reserve):
     """One allocation, checked against the model. Returns the address or None."""
+    await sync_reserves(dut, model)
     source = model.expect_alloc(order, reserve)
     dut.engine_alloc_req_order.value = order
     dut.engine_alloc_req_reserve.value = int(reserve)
@@ -70,6 +96,7 @@ async def alloc(dut, model, order, reserve):
 
 
 async def free(dut, model, addr):
+    await sync_reserves(dut, model)
     order = model.give_back(addr)
     dut.engine_alloc_free_addr.value = addr
     dut.engine_alloc_free_order.value = order
@@ -77,10 +104,7 @@ async def free(dut, model, addr):
 
 
 async def settle_and_count(dut, model):
-    for _ in range(READY_LIMIT):
-        if int(dut.alloc_engine_free_ready.value):
-            break
-        await FallingEdge(dut.clk)
+    await sync_reserves(dut, model)
     assert int(dut.alloc_csr_free_words.value) == model.free_words(), (
         f"free words {int(dut.alloc_csr_free_words.value)}, model {model.free_words()}")
 
@@ -150,6 +174,7 @@ async def free_and_alloc_together(dut):
     """A free offered with an allocation goes first, and both complete."""
     model = await start(dut)
     first = await alloc(dut, model, 0, False)
+    await sync_reserves(dut, model)
     order = model.give_back(first)
     source = model.expect_alloc(0, False)
     dut.engine_alloc_free_valid.value = 1
@@ -189,3 +214,88 @@ async def reserve_refill(dut):
     assert model.reserves[0] == victim
     assert await alloc(dut, model, 0, False) is None
     assert await alloc(dut, model, 0, True) == victim
+
+
+DELETE_BOUND = REFILL_CYCLES * NUM_ORDER + ALLOC_LIMIT  # cycles from request to response
+
+
+def record_refills(dut, model):
+    """Take over the reserves the allocator refilled, each checked for legality."""
+    valid = int(dut.reserve_valid_q.value)
+    for order in range(NUM_ORDER):
+        if model.reserves[order] is None and (valid >> order) & 1:
+            model.refill(order, int(dut.reserve_addr_q[order].value))
+
+
+async def timed_alloc(dut, model, order, reserve):
+    """An allocation offered right after the previous operation, without waiting for the
+    allocator to settle. Checked against the model. Returns the address (or None) and the
+    cycles from the request to the response."""
+    dut.engine_alloc_req_order.value = order
+    dut.engine_alloc_req_reserve.value = int(reserve)
+    dut.engine_alloc_req_valid.value = 1
+    cycles = 0
+    while True:
+        await Timer(100, unit="ps")
+        accepted = int(dut.alloc_engine_req_ready.value)
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        cycles += 1
+        if accepted:
+            break
+        assert cycles < DELETE_BOUND, "request not accepted within the bound"
+    dut.engine_alloc_req_valid.value = 0
+    while not int(dut.alloc_engine_rsp_valid.value):
+        await FallingEdge(dut.clk)
+        cycles += 1
+        assert cycles <= DELETE_BOUND, "no response within the bound"
+    # refills go ahead of the request, so the model takes them first
+    record_refills(dut, model)
+    source = model.expect_alloc(order, reserve)
+    if not int(dut.alloc_engine_rsp_ok.value):
+        assert source == "fail", f"order {order}: out of memory with a {source} block left"
+        return None, cycles
+    addr = int(dut.alloc_engine_rsp_addr.value)
+    model.take(addr, order, source)
+    return addr, cycles
+
+
+@cocotb.test()
+async def deletes_at_exhaustion(dut):
+    """Fill the bank to out of memory, then run deletes. Each takes one block of some order
+    and frees an owned block of that order or larger, which the engine hands back after
+    its grace period. Every delete gets its block within the bound, also when the freed
+    block is larger than the one taken."""
+    rng = random.Random(11)
+    model = await start(dut)
+    # blocks of mixed sizes, then every word left
+    misses = 0
+    while misses < 8:
+        if await alloc(dut, model, rng.choice(range(5)), False) is None:
+            misses += 1
+    while await alloc(dut, model, 0, False) is not None:
+        pass
+    await settle_and_count(dut, model)
+    assert model.free_words() == 0
+    worst = 0
+    larger = 0
+    for step in range(60):
+        largest = max(model.owned.values())
+        order = rng.choice(range(largest + 1))
+        addr, cycles = await timed_alloc(dut, model, order, True)
+        assert addr is not None, f"delete {step}: order {order} out of memory"
+        worst = max(worst, cycles)
+        candidates = [owned for owned, size in model.owned.items()
+                      if size >= order and owned != addr]
+        bigger = [owned for owned in candidates if model.owned[owned] > order]
+        victim = rng.choice(bigger if bigger and rng.random() < 0.6 else candidates)
+        larger += model.owned[victim] > order
+        await ClockCycles(dut.clk, rng.randint(0, 3))
+        await FallingEdge(dut.clk)
+        await free(dut, model, victim)
+        await FallingEdge(dut.clk)
+    dut._log.info("60 deletes at exhaustion, %d freed a larger block, worst %d cycles",
+                  larger, worst)
+    if model.depth > 128:
+        assert larger > 10
+    assert worst <= DELETE_BOUND

@@ -48,7 +48,7 @@ def run(toplevel, sources, module, tests, build_name, parameters):
 
 @pytest.mark.parametrize("depth", [128, 256])
 def test_buddy_alloc(depth):
-    run("uaru_buddy_alloc", COMMON + BUDDY, "cocotb_buddy", 5, f"buddy_{depth}", {"Depth": depth})
+    run("uaru_buddy_alloc", COMMON + BUDDY, "cocotb_buddy", 6, f"buddy_{depth}", {"Depth": depth})
 
 
 def test_reclaim_queue():
