@@ -35,6 +35,15 @@ module uaru_sram_1p
       if (en && !we) rdata <= mem[addr];
     end
 
+`ifdef FORMAL
+    // Flat view of the array for the proofs of the units built on it
+    logic [Depth*Width-1:0] formal_contents;
+
+    for (genvar i = 0; i < Depth; i++) begin : gen_formal_view
+      assign formal_contents[i*Width+:Width] = mem[i];
+    end
+`endif
+
   end else begin : gen_macros
 
     localparam int unsigned MacroW = macro_width(Kind);

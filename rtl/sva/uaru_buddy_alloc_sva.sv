@@ -31,8 +31,43 @@ module uaru_buddy_alloc_sva #(
     input logic [SuperWords-1:0] map_wdata,
     input logic [  NumSuper-1:0] avail_q                 [NumOrder],
     input logic [  NumOrder-1:0] reserve_valid_q,
-    input logic [     AddrW-1:0] reserve_addr_q          [NumOrder]
+    input logic [     AddrW-1:0] reserve_addr_q          [NumOrder],
+    input logic                  refill_pick,             // pick state of a refill
+    input logic                  refill_write,            // map write of a refill
+    input logic                  pick_found,
+    input logic [    OrderW-1:0] pick_order,              // order being allocated
+    // internal state, for the induction invariants, which only banks with a
+    // full shadow check
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [          12:0] alloc_state,             // one-hot, see StIdle and on
+    input logic                  alloc_refill,
+    input logic                  alloc_reserve,
+    input logic [    OrderW-1:0] alloc_split_order,       // requested order
+    input logic [    OrderW-1:0] alloc_pick_order,        // order of the block that is split
+    input logic [    SuperW-1:0] alloc_super,
+    input logic [  MaxOrder-1:0] alloc_offset,
+    input logic [SuperWords-1:0] alloc_word,
+    input logic [SuperWords-1:0] alloc_free,
+    input logic [SuperWords-1:0] alloc_map_rdata,
+    input logic [  NumOrder-1:0] alloc_pool_has,
+    input logic [    SuperW-1:0] alloc_init_super
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // Bits of alloc_state
+  localparam int unsigned StInit = 0;
+  localparam int unsigned StIdle = 1;
+  localparam int unsigned StPick = 2;
+  localparam int unsigned StGroup = 3;
+  localparam int unsigned StSuper = 4;
+  localparam int unsigned StRead = 5;
+  localparam int unsigned StData = 6;
+  localparam int unsigned StSplit = 7;
+  localparam int unsigned StWrite = 8;
+  localparam int unsigned StFreeRead = 9;
+  localparam int unsigned StFreeData = 10;
+  localparam int unsigned StFreeWrite = 11;
+  localparam int unsigned StSummary = 12;
 
   localparam int unsigned AllocCycles = 8;  // acceptance to response
   localparam int unsigned BusyCycles = 8;  // longest run with the ports closed after init
@@ -293,6 +328,201 @@ module uaru_buddy_alloc_sva #(
 
     // the pool path only when the pool had a block
     assert property (@(posedge clk) disable iff (!rst_n) !(rsp_taken && !rsp_short && !pool_had_q));
+
+    // INDUCTION INVARIANTS
+    // They hold in every cycle after the map is initialized, not only in idle,
+    // so that the unbounded proof closes. A block being freed is still in the
+    // map until its write, and a block being handed out is in the map from its
+    // write and owned from the response.
+    typedef logic [SuperWords-1:0] row_t;
+
+    logic       in_alloc;  // pick to write, an engine request or a refill
+    logic       in_split;  // group to write
+    logic       in_free;
+    bank_bits_t op_bits;
+    bank_bits_t freeing_bits;
+    row_t       op_row;
+    row_t       shadow_row;
+    row_t       word_maximal[NumOrder];
+    logic       pool_has_ok;
+    logic       alloc_wait_ok;
+    logic       busy_ok;
+
+    assign in_alloc = |alloc_state[StWrite:StPick];
+    assign in_split = |alloc_state[StWrite:StGroup];
+    assign in_free = |alloc_state[StFreeWrite:StFreeRead];
+    assign op_bits = block_bits(AddrW'({alloc_super, alloc_offset}), alloc_split_order);
+    assign op_row = op_bits[int'(alloc_super)*SuperWords+:SuperWords];
+    assign freeing_bits = in_free ? op_bits : '0;
+    assign shadow_row = shadow_map_q[int'(alloc_super)*SuperWords+:SuperWords];
+
+    always_comb begin
+      logic [SuperWords-1:0] clear[NumOrder];
+      row_clear(alloc_word, clear);
+      for (int j = 0; j < NumOrder; j++) begin
+        if (j == NumOrder - 1) word_maximal[j] = clear[j];
+        else word_maximal[j] = clear[j] & ~(clear[j+1] | (clear[j+1] << (1 << j)));
+      end
+    end
+
+    always_comb begin
+      pool_has_ok = 1'b1;
+      for (int j = 0; j < NumOrder; j++) begin
+        if (alloc_pool_has[j] != (avail_q[j] != '0)) pool_has_ok = 1'b0;
+      end
+    end
+
+    // Cycles since the acceptance, by state, for an engine request
+    always_comb begin
+      alloc_wait_ok = 1'b1;
+      for (int st = StPick; st <= StWrite; st++) begin
+        if (alloc_state[st] && !alloc_refill && (int'(alloc_wait_q) != st - StPick))
+          alloc_wait_ok = 1'b0;
+      end
+      if (alloc_state[StSummary] && alloc_engine_rsp_valid && alloc_wait_q != 4'(AllocCycles - 1))
+        alloc_wait_ok = 1'b0;
+      if (alloc_state[StIdle] && alloc_engine_rsp_valid && alloc_wait_q != 4'd1)
+        alloc_wait_ok = 1'b0;
+    end
+
+    always_comb begin
+      busy_ok = 1'b1;
+      for (int st = StPick; st <= StWrite; st++) begin
+        if (alloc_state[st] && (int'(busy_q) != st - StPick)) busy_ok = 1'b0;
+      end
+      for (int st = StFreeRead; st <= StFreeWrite; st++) begin
+        if (alloc_state[st] && (int'(busy_q) != st - StFreeRead)) busy_ok = 1'b0;
+      end
+      if (alloc_state[StSummary] && busy_q > 4'(BusyCycles - 1)) busy_ok = 1'b0;
+    end
+
+    // the tiling, summaries and count in every cycle
+    assert property (@(posedge clk) disable iff (!rst_n) !alloc_engine_ready ||
+        (shadow_map_q == (owned_q | reserve_bits | rsp_owned | freeing_bits)));
+
+    assert property (@(posedge clk) disable iff (!rst_n) !alloc_engine_ready || rows_ok);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !alloc_engine_ready || count_ok);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !alloc_engine_ready || alloc_state[StSummary] || pool_has_ok);
+
+    // every reserve is aligned, also the ones no request names yet
+    logic reserves_aligned;
+
+    always_comb begin
+      reserves_aligned = 1'b1;
+      for (int j = 0; j < NumOrder; j++) begin
+        if (reserve_valid_q[j] && !aligned(reserve_addr_q[j], OrderW'(j))) reserves_aligned = 1'b0;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) reserves_aligned);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(in_free || in_alloc) || (int'(alloc_split_order) < NumOrder));
+
+    // the block being freed is neither owned nor a reserve
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !in_free || (((owned_q | reserve_bits) & op_bits) == '0));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !in_free || aligned(AddrW'({alloc_super, alloc_offset}), alloc_split_order));
+
+    // the row being split and the block taken from it
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !in_split || (alloc_split_order <= alloc_pick_order) && (int'(alloc_pick_order) < NumOrder));
+
+    assert property (@(posedge clk) disable iff (!rst_n) !(alloc_state[StGroup] ||
+        alloc_state[StSuper]) || (avail_q[order_slot(alloc_pick_order)] != '0));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(alloc_state[StRead] || alloc_state[StData] || alloc_state[StSplit]) ||
+        avail_q[order_slot(alloc_pick_order)][alloc_super]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(alloc_state[StData] || alloc_state[StFreeData]) || (alloc_map_rdata == shadow_row));
+
+    assert property (@(posedge clk) disable iff (!rst_n) !alloc_state[StSplit] ||
+        (alloc_word == shadow_row) &&
+        (alloc_free == word_maximal[order_slot(alloc_pick_order)]) && (alloc_free != '0));
+
+    assert property (@(posedge clk) disable iff (!rst_n) !alloc_state[StWrite] ||
+        ((shadow_row & op_row) == '0) && (alloc_word == (shadow_row | op_row)) &&
+        aligned(AddrW'({alloc_super, alloc_offset}), alloc_split_order) && (op_row != '0));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !alloc_state[StFreeWrite] || (alloc_word == (shadow_row & ~op_row)));
+
+    // an engine request and a refill apart
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(in_alloc && alloc_refill) || !reserve_valid_q[order_slot(alloc_split_order)] &&
+        !alloc_busy_q && !alloc_reserve);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(in_alloc && !alloc_refill) || alloc_busy_q && (alloc_order_q == alloc_split_order) &&
+        (alloc_reserve_q == alloc_reserve));
+
+    assert property (@(posedge clk) disable iff (!rst_n) !(alloc_busy_q && !in_alloc) ||
+        alloc_engine_rsp_valid && (alloc_state[StSummary] || alloc_state[StIdle]));
+
+    assert property (@(posedge clk) disable iff (!rst_n) !(in_split && !alloc_refill) || pool_had_q);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !alloc_engine_ready || alloc_wait_ok);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !alloc_engine_ready || busy_ok);
+
+    // the map is initialized one row per cycle, and the rest holds its reset
+    // value meanwhile
+    function automatic row_t init_row(input int unsigned row);
+      if (row == 0) return '1;
+      if (row == 1) return {1'b0, {(SuperWords - 1) {1'b1}}};
+      return '0;
+    endfunction
+
+    function automatic logic [AddrW-1:0] reserve_base(input int unsigned order);
+      if (order == NumOrder - 1) return '0;
+      return AddrW'(2 * SuperWords - (2 << order));
+    endfunction
+
+    logic init_ok;
+
+    always_comb begin
+      init_ok = (owned_q == '0) && (reserve_valid_q == '1) && !alloc_busy_q &&
+          (alloc_csr_free_words == 32'(Depth - 2 * SuperWords + 1)) &&
+          (alloc_pool_has == {NumSuper > 2, {(NumOrder - 2) {1'b0}}, 1'b1});
+      for (int j = 0; j < NumOrder; j++) begin
+        if (reserve_addr_q[j] != reserve_base(j)) init_ok = 1'b0;
+        for (int r = 0; r < NumSuper; r++) begin
+          if (avail_q[j][r] != (((j == NumOrder - 1) && (r > 1)) || ((j == 0) && (r == 1))))
+            init_ok = 1'b0;
+        end
+      end
+      for (int r = 0; r < NumSuper; r++) begin
+        if ((r < int'(alloc_init_super)) &&
+            (shadow_map_q[r*SuperWords+:SuperWords] != init_row(r)))
+          init_ok = 1'b0;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) !alloc_state[StInit] || init_ok);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_engine_ready == !alloc_state[StInit]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_engine_ready || (init_cycles_q == (SuperW + 2)'(alloc_init_super)));
+
+`ifdef FORMAL
+    // The map RAM holds what was written to it. The unit tests build the
+    // allocator without macros as well, but a macro build has no such array.
+    for (genvar r = 0; r < NumSuper; r++) begin : g_map_row
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(alloc_engine_ready || (r < int'(alloc_init_super))) ||
+          (u_map.gen_flops.formal_contents[r*SuperWords+:SuperWords] ==
+           shadow_map_q[r*SuperWords+:SuperWords]));
+    end
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -312,7 +542,7 @@ module uaru_buddy_alloc_sva #(
       !(alloc_engine_ready && reserve_valid_q[order_slot(
       alloc_order_q
   )] && !aligned(
-      reserve_addr_q[order_slot(alloc_order_q)], alloc_order_q
+      reserve_addr_q[order_slot(alloc_order_q)], OrderW'(order_slot(alloc_order_q))
   )));
 
   assert property (@(posedge clk) disable iff (!rst_n) !(alloc_engine_ready && idle) || summary_ok);
@@ -367,8 +597,40 @@ module uaru_buddy_alloc_sva #(
   // No allocation request is taken while a reserve could be refilled
   assert property (@(posedge clk) disable iff (!rst_n) !(alloc_accept && (refillable != '0)));
 
+  // An idle allocator with no free offered starts a refill at once, the refill
+  // finds its block, and its reserve is valid after the map write. The states
+  // from the pick to idle are a fixed run of RefillCycles, and no reserve goes
+  // missing while one is refillable, so the bound below follows.
+  logic                refill_due_q;
+  logic                refill_written_q;
+  logic [  OrderW-1:0] refill_order_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_due_q     <= 1'b0;
+      refill_written_q <= 1'b0;
+    end else begin
+      refill_due_q     <= alloc_engine_ready && idle && !engine_alloc_free_valid &&
+          (refillable != '0);
+      refill_written_q <= refill_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refill_write) refill_order_q <= pick_order;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !refill_due_q || refill_pick);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !refill_pick || pick_found);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !refill_written_q || reserve_valid_q[order_slot(refill_order_q)]);
+
   // Every refillable reserve is back within the bound, counted from the last
-  // free, which goes first
+  // free, which goes first. The unbounded proof takes the three steps above
+  // instead, because a counter this long keeps the solver from converging.
+`ifndef UARU_ALLOC_PROVE
   for (genvar j = 0; j < NumOrder; j++) begin : g_refill
     logic [7:0] refill_wait_q;
 
@@ -380,6 +642,7 @@ module uaru_buddy_alloc_sva #(
 
     assert property (@(posedge clk) disable iff (!rst_n) int'(refill_wait_q) <= RefillBound);
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // ENGINE SIDE
@@ -443,5 +706,35 @@ bind uaru_buddy_alloc uaru_buddy_alloc_sva #(
     .map_wdata               (map_wdata),
     .avail_q                 (avail_q),
     .reserve_valid_q         (reserve_valid_q),
-    .reserve_addr_q          (reserve_addr_q)
+    .reserve_addr_q          (reserve_addr_q),
+    .refill_pick             (state_q == ST_ALLOC_PICK && refill_q),
+    .refill_write            (state_q == ST_ALLOC_WRITE && refill_q),
+    .pick_found              (pool_found),
+    .pick_order              (order_q),
+    .alloc_state             ({
+      state_q == ST_SUMMARY,
+      state_q == ST_FREE_WRITE,
+      state_q == ST_FREE_DATA,
+      state_q == ST_FREE_READ,
+      state_q == ST_ALLOC_WRITE,
+      state_q == ST_ALLOC_SPLIT,
+      state_q == ST_ALLOC_DATA,
+      state_q == ST_ALLOC_READ,
+      state_q == ST_ALLOC_SUPER,
+      state_q == ST_ALLOC_GROUP,
+      state_q == ST_ALLOC_PICK,
+      state_q == ST_IDLE,
+      state_q == ST_INIT
+    }),
+    .alloc_refill            (refill_q),
+    .alloc_reserve           (reserve_q),
+    .alloc_split_order       (order_q),
+    .alloc_pick_order        (pick_order_q),
+    .alloc_super             (super_q),
+    .alloc_offset            (offset_q),
+    .alloc_word              (word_q),
+    .alloc_free              (free_q),
+    .alloc_map_rdata         (map_rdata),
+    .alloc_pool_has          (pool_has_q),
+    .alloc_init_super        (init_super_q)
 );
