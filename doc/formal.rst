@@ -20,9 +20,13 @@ three real ``uaru_ecc_ram`` instances (MEM_TRIE_L1, MEM_ROUTE_RESULT and MEM_NEX
   numbered the way the key intake numbers them, with the full 16-bit ``seq``.
 - The slots move down a delay line to the retire stage, which is stage 8 here. The retire tap
   feeds ``output_fabric_slot_retire``.
-- Each memory takes its access stage during reset, anywhere from 1 to 6, and no two memories share
+- Each memory takes its access stage during reset, anywhere from 3 to 6, and no two memories share
   one. A memory reports its access one cycle after it makes it (``ram_fabric_done`` is a
   register), so its stage is at least two before the retire stage, as it is in the design.
+- The memories take the slot one stage before their access stage (``slot_sm1``) and the head
+  through one ``uaru_head_copy``, as the memories of a unit do. The lowest stage is 3 because a
+  memory at stage 2 would decide at stage 1 from a copy one cycle behind, so the first bubble
+  behind a new head could pass it. No memory of the design is below stage 4.
 - Two requesters (REQ_HOST and REQ_ROUTE) post at random and hold an offer until it is taken.
   Each request names one of the three memories or MEM_BARRIER. Its requester and a 3-bit running
   count in the address bits make a tag, so the harness knows every outstanding access.
@@ -98,6 +102,9 @@ so that induction closes at that depth:
 - A memory's registered done belongs to the head, names the bubble one stage past the memory, and
   is all zero when not valid, since the done buses are collected by OR. The same holds for the
   arbiter's registered barrier done at stage 2.
+
+The memory's own decision register, its hold-off after an access and the head copy needed no
+further invariant at depth 4, because they reach back at most three cycles.
 
 A cover run (depth 24) reaches a full queue, a barrier, an access performed by the same bubble as
 the previous one, an access at each memory at a stage above 2, and a head that waits until the
@@ -289,9 +296,12 @@ Limits
 
 - The ordering harness has three memories, two requesters and a retire stage of 8, not 50. The
   arbiter has no parameter for the pipeline depth and sees only the stage-1 and retire taps, so
-  the depth changes how many bubbles are in flight, not the interleavings. The same proof passed
-  by hand with a retire stage of 16 (72 s). At 50 it did not finish within 300 s, so that size is
-  not claimed.
+  the depth changes how many bubbles are in flight, not the interleavings. Each property relates
+  one access to the bubble that performs it, the previous performing bubble and ``min_seq``, and
+  the retire stage enters only as the point after which ``min_seq`` may follow the retired number.
+  That rule needs only that fewer than 2\ :sup:`15` bubbles are in flight, which holds at 8 as at
+  50. The same proof passed by hand with a retire stage of 16 (72 s) before the decision moved a
+  stage ahead. At 50 it did not finish within 300 s, so that size is not claimed.
 - The memories never see an active init bus. A memory does not perform the head while init is
   active, so the progress bound holds only once init is done.
 - The result path job is the slowest. Its ``order`` task took 181 s of its 300 s limit here, so a

@@ -84,6 +84,13 @@ slots at their stages, the ordered queue head is performed if a bubble with
 retired number, the reclaim queue releases a due head, the executor takes one
 step, and the intake shifts in a key or a bubble.
 
+The memories decide one stage ahead of the access from a copy of the head
+that trails the queue, so a new head is not seen at once. The model waits
+``PopDelay`` cycles after an access and ``PostDelay`` cycles after a post into
+an empty queue before a bubble may perform the head, 2 each, which lets
+eligible bubbles pass unused as they do in the RTL (4 and 3 cycles there,
+with stages further apart).
+
 A command is finished once its commit is posted, so the next command may post
 behind it before the commit is performed. A detached block waits in the
 executor until the perf report of its commit gives the sequence number, and it
@@ -171,6 +178,9 @@ Results
 ~~~~~~~
 
 Both models were run with two threads on a shared machine under heavy load.
+The slot pipeline row is from the run with the head delays. The load gave it a
+third of a core, so its wall time passed five minutes while its CPU time did
+not. The message model has no stages and was not run again.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -181,9 +191,9 @@ Both models were run with two threads on a shared machine under heavy load.
      - Time
      - Result
    * - Slot pipeline
-     - 2,377,509
-     - 14,265,054
-     - 163 s
+     - 3,007,481
+     - 18,044,886
+     - 599 s (215 s of CPU)
      - no error, liveness holds
    * - Messages
      - 270,520
@@ -245,10 +255,25 @@ The bank is cut into super-blocks of 64 words. A private RAM holds one map
 word per super-block, with a bit per table word that is set while the word is
 handed out or held as a reserve. Seven summary bitmaps in flops hold, per
 order, which super-blocks contain a free block of that order whose buddy is
-not free. An allocation picks the smallest such order at or above the
-request, the lowest super-block through a two-level priority encoder, and the
-lowest such block in the map word, and it takes the first 2**order words of
-that block. A free clears the block's bits, which merges buddies by itself.
+not free, and a register per order says whether any super-block does. An
+allocation picks the smallest such order at or above the request, the lowest
+super-block through a two-level priority encoder, and the lowest such block
+in the map word, and it takes the first 2**order words of that block. A free
+clears the block's bits, which merges buddies by itself.
+
+The pick is spread over one stage per step so that none chains a wide select
+with another: the order, the group of 64 super-blocks, the super-block, the
+map read, the free blocks of the row, and the lowest block with its mask and
+offset. The lowest block is isolated by a prefix OR rather than an add, and
+the mask is built from the one-hot start bit. ``MaxOrder`` (6 in the design)
+sets the super-block size, and the proofs build the allocator smaller with
+it.
+
+A missing reserve is refilled by the allocator itself as soon as the pool has
+a block of that order or larger. The refill runs like an allocation of that
+order, splitting a larger block when needed, and marks the block in the map.
+Refills go ahead of allocation requests, lowest order first, and frees go
+ahead of refills.
 
 .. list-table:: Allocator ports
    :header-rows: 1
@@ -288,17 +313,27 @@ The rules for verification are:
   that order is the order's reserve handed out, and only then can the request
   fail for lack of a reserve.
 - A freed block refills the reserve of its own order if that reserve is gone,
-  and otherwise returns to the pool. A reserve is never refilled from the
-  pool, so a reserve that was taken stays missing until a block of its own
-  order is freed.
+  and otherwise returns to the pool.
+- While a reserve is missing and the pool holds a block of its order or
+  larger, ``alloc_engine_req_ready`` is low. The reserve is back within 10
+  cycles per missing order, counted from the last accepted free, so within
+  70 cycles.
 - After reset the order-6 reserve is words 0 to 63, the reserves of orders 5
   down to 0 sit at words 64, 96, 112, 120, 124 and 126, and word 127 is free.
   ``Depth`` must therefore be a power of two of at least 128.
-- The response comes 6 cycles after the accepting edge (2 for a failure).
-  A free takes 4 cycles, or 1 when it refills a reserve. The ports are closed
-  for at most 5 cycles in a row after initialization.
+- The response comes 8 cycles after the accepting edge (2 for a failure).
+  A free takes 5 cycles, or 1 when it refills a reserve. The ports are closed
+  for at most 8 cycles in a row after initialization.
 - A free offered in the same cycle as an allocation goes first, and
   ``alloc_engine_req_ready`` is low in that cycle.
+
+A delete at exhaustion therefore always gets its block. The one it needs is
+in the pool or is its order's reserve, and the block that the previous delete
+freed is of that order or larger, so once it is back from the reclaim queue
+the reserve is refilled before the next request is taken. A delete whose
+allocation fails because that block is still in its grace period retries once
+the reclaim queue is empty, as every failed allocation does, and then waits at
+most 70 cycles for the refill and 8 for the response.
 
 Reclaim queue
 -------------

@@ -10,6 +10,8 @@ const
   QueueDepth: 2;        -- ordered access queue
   ReclaimDepth: 1;
   SeqCount: 16;         -- bubble sequence numbers wrap here
+  PopDelay: 2;          -- cycles from an access to the first access of the next head
+  PostDelay: 2;         -- the same from a post into an empty queue, at least PopDelay
 
   -- Fault switches, all false here. Each one is turned on in a copy and its
   -- outcome recorded (Update visibility protocol, section Results).
@@ -68,6 +70,7 @@ var
 
   queue: array[0..QueueDepth-1] of req_t;
   queue_count: 0..QueueDepth;
+  head_wait: 0..PopDelay;    -- cycles until the memories see the head
   min_seq: seq_t;
   retired_seq: seq_t;
 
@@ -118,6 +121,9 @@ end;
 procedure post(r: req_t);
 begin
   assert queue_count < QueueDepth "post into full queue";
+  if queue_count = 0 then
+    head_wait := PostDelay;
+  endif;
   queue[queue_count] := r;
   queue_count := queue_count + 1;
 end;
@@ -129,6 +135,7 @@ begin
   endfor;
   undefine queue[QueueDepth-1];
   queue_count := queue_count - 1;
+  head_wait := PopDelay;
 end;
 
 procedure post_parent_read();
@@ -178,11 +185,14 @@ begin
   endfor;
 end;
 
--- Perform the queue head at its memory, at most one access per cycle.
+-- Perform the queue head at its memory, at most one access per cycle. The
+-- memories decide a stage ahead from a head copy one cycle behind the queue,
+-- so a head is seen PopDelay cycles after the previous access and PostDelay
+-- cycles after it was posted into an empty queue.
 procedure perform();
 var s: stage_t; ok: boolean; r: req_t;
 begin
-  if queue_count > 0 then
+  if queue_count > 0 & head_wait = 0 then
     r := queue[0];
     if r.mem = MemParent then s := StageParent; else s := StageChild; endif;
     ok := is_bubble(s);
@@ -424,6 +434,12 @@ ruleset offer: boolean; choice: op_e do
     retire_and_reclaim();
     engine_step(choice);
     shift(offer);
+    -- the wait of an empty queue is set again by the next post
+    if queue_count = 0 then
+      head_wait := 0;
+    elsif head_wait > 0 then
+      head_wait := head_wait - 1;
+    endif;
   end;
 end;
 
@@ -441,6 +457,7 @@ begin
   posted_ptr := 0;
   undefine queue;
   queue_count := 0;
+  head_wait := 0;
   min_seq := 0;
   retired_seq := 0;
   undefine reclaim;
