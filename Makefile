@@ -57,6 +57,7 @@ model:
 formal:
 	mkdir -p build/formal
 	cd formal && sby -f -d ../build/formal/reclaim_queue uaru_reclaim_queue.sby prove
+	cd formal && sby -f -d ../build/formal/buddy_alloc_prove uaru_buddy_alloc.sby prove
 	cd formal && sby -f -d ../build/formal/buddy_alloc_bmc uaru_buddy_alloc.sby bmc
 	cd formal/arbiter && sby -f -d ../../build/formal/maint_order_prove uaru_maint_order.sby prove
 	cd formal/arbiter && sby -f -d ../../build/formal/maint_order_cover uaru_maint_order.sby cover

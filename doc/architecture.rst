@@ -277,8 +277,11 @@ delete that finds no free block retries once after the reclaim queue has emptied
 means that memory is short with no block still waiting for its grace period.
 
 Each allocator keeps a delete reserve of one free block of every order. Inserts never take it, so a
-delete always finds the one new block it needs, even in a full bank. The block that the delete frees
-refills the reserve after its grace period. ALLOC_FREE leaves the reserve out.
+delete always finds the one new block it needs, even in a full bank. A missing reserve is refilled
+from the pool as soon as the pool holds a block of that order or larger, by splitting a larger block
+when needed, and the allocator takes no request until it has done so. The block that a delete frees
+is of the order it took or larger, so once that block is back from the reclaim queue the reserve is
+whole again. ALLOC_FREE leaves the reserve out.
 
 Bank sizes
 ----------

@@ -354,13 +354,20 @@ ready, orders up to 6, only owned blocks freed, pushes in commit order).
 - Allocator checker: no word is handed out twice, responses are aligned,
   handed-out words, reserves and clear map words tile the bank, the summary
   bitmaps match the map, the free-word count matches, failures and reserve
-  use follow the rules above, and the latency bounds hold. In simulation of
-  banks up to 4,096 words it keeps a shadow ownership map of the whole bank
-  and a copy of every map write. The formal runs follow one word, which the
-  solver picks freely and holds, with its map row, so the checks are proved
-  for every word. The exact free-word count needs the whole bank and is
-  checked in simulation only. Larger banks in simulation follow one fixed
-  word.
+  use follow the rules above, no request is taken while a reserve could be
+  refilled, and the latency bounds hold. Banks up to 4,096 words keep a
+  shadow ownership map of the whole bank and a copy of every map write.
+  Larger banks in simulation follow one fixed word.
+- Refill. An idle allocator with no free offered and a refillable reserve
+  starts a refill in the next cycle, the refill's pick always finds a block,
+  and its reserve is valid after its map write. A counter per order checks
+  the 70-cycle bound itself in simulation and in the bounded run.
+- Induction invariants. For the shadowed banks the checker also asserts that
+  the tiling, the summaries and the count hold in every cycle, with the block
+  being freed counted until its map write, that the map RAM equals the shadow
+  (formal runs only, through a flat view of the flop array), that the
+  registers of each pick step match the map row, and that the init state
+  holds the reset values. They run in simulation as well.
 - Reclaim checker: the release rule both ways, push ready and not empty, the
   two waits of rule 6 (simulation only, because the formal runs leave the
   engine and the fabric free), and one pushed entry at a time followed to the
@@ -377,23 +384,31 @@ ready, orders up to 6, only owned blocks freed, pushes in commit order).
      - ``Depth`` 4
      - abc pdr, unbounded
      - proved, 145 s
-   * - Allocator, bounded
-     - ``Depth`` 128
-     - smtbmc with bitwuzla, 12 cycles
-     - no failure, under 2 minutes
    * - Allocator, prove
-     - ``Depth`` 256
-     - abc pdr, unbounded
-     - undecided after 26 minutes, which counts as a failure
+     - ``Depth`` 64, ``MaxOrder`` 3 (8 super-blocks of 8 words, orders 0 to 3)
+     - smtbmc with bitwuzla, k-induction at depth 4
+     - proved, 115 s to 211 s
+   * - Allocator, bounded
+     - ``Depth`` 16, ``MaxOrder`` 2
+     - smtbmc with bitwuzla, 30 cycles
+     - no failure, 207 s
 
-Twelve cycles cover reset, the map initialization and one allocation or two
-frees, which is short. A 20-cycle run was made once and found no failure in
-its first 19 cycles before the solver stalled on the last one for more than
-five minutes. Each formal run was also made on a copy with a planted fault (a
+The unbounded run proves every assertion of the checker except the refill
+counter, which it replaces by the three refill steps. Together with the fixed
+run of states from the pick back to idle, those steps give the bound: each
+refill restores one missing reserve in 10 cycles, none goes missing while one
+is refillable, and only a free can come between them. The bounded run
+includes the counter and reaches reset, the map initialization and about
+three operations. With ``abc pdr`` and the checks stated only in idle, the
+same proof stayed undecided for 25 minutes at 32 words and for 10 minutes at
+8 and 16 words, which is why the invariants above were written.
+
+Each formal run was also made on a copy with a planted fault (a
 release without the retired check, a dropped push, a repeated release, a wrong
 summary reset value) and failed as it should. A copy of the allocator whose
 freed blocks never refill a reserve failed the unit tests and the tiling
-assertion.
+assertion. These fault runs were made on the earlier allocator and were not
+repeated.
 
 The unit tests in ``dv/unit/alloc`` run random allocation and free sequences
 at ``Depth`` 128 and 256 against a Python model of the pool and the reserves

@@ -4,15 +4,15 @@ bmc
 
 [options]
 prove: mode prove
+prove: depth 4
 bmc: mode bmc
 bmc: depth 30
 
 [engines]
-prove: abc pdr
-bmc: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
-prove: read_slang -DFORMAL -DUARU_ALLOC_PROVE -G Depth=16 -G MaxOrder=2 --top uaru_buddy_alloc uaru_pkg.sv uaru_sram_macro_pkg.sv uaru_sram_1p_tile.sv uaru_sram_1p.sv uaru_buddy_alloc.sv uaru_buddy_alloc_sva.sv
+prove: read_slang -DFORMAL -DUARU_ALLOC_PROVE -G Depth=64 -G MaxOrder=3 --top uaru_buddy_alloc uaru_pkg.sv uaru_sram_macro_pkg.sv uaru_sram_1p_tile.sv uaru_sram_1p.sv uaru_buddy_alloc.sv uaru_buddy_alloc_sva.sv
 bmc: read_slang -DFORMAL -G Depth=16 -G MaxOrder=2 --top uaru_buddy_alloc uaru_pkg.sv uaru_sram_macro_pkg.sv uaru_sram_1p_tile.sv uaru_sram_1p.sv uaru_buddy_alloc.sv uaru_buddy_alloc_sva.sv
 prep -top uaru_buddy_alloc
 techmap t:$shiftx
