@@ -385,6 +385,11 @@ hop. Every error is counted and logged with its memory id, address and syndrome,
 that reads an uncorrectable word aborts before its commit and never writes the failed data back under
 a fresh codeword.
 
+The error log takes one event port per memory, 44 in all. It picks the lowest valid port of each type
+and counts the events in two registered steps, first within groups of eight ports and then across the
+six groups, so no stage selects among all 44. An event reaches its log and the counters two cycles
+after the memory reports it.
+
 Rules for the units not built yet
 ---------------------------------
 
