@@ -21,6 +21,7 @@ class BuddyModel:
             for word in range(base, base + (1 << order)):
                 self.free[word] = False
         self.owned = {}
+        self.split_refills = 0  # refills that split a larger free block
 
     def free_words(self):
         return sum(self.free)
@@ -66,12 +67,23 @@ class BuddyModel:
         return [order for order in range(NUM_ORDER)
                 if self.reserves[order] is None and self.pool_has(order)]
 
+    def free_block_order(self, addr, order):
+        """Order of the largest aligned free block that holds the block at addr."""
+        best = order
+        for larger in range(order + 1, NUM_ORDER):
+            size = 1 << larger
+            base = addr - addr % size
+            if base + size <= self.depth and all(self.free[base:base + size]):
+                best = larger
+        return best
+
     def refill(self, order, addr):
         """The allocator took a block of the pool for a missing reserve."""
         size = 1 << order
         assert self.reserves[order] is None, f"order {order} reserve was not missing"
         assert addr % size == 0, f"reserve {addr:#x} of order {order} is not aligned"
         assert all(self.free[addr:addr + size]), f"reserve {addr:#x}/{order} was not free"
+        self.split_refills += self.free_block_order(addr, order) > order
         for word in range(addr, addr + size):
             self.free[word] = False
         self.reserves[order] = addr

@@ -279,7 +279,12 @@ async def deletes_at_exhaustion(dut):
     assert model.free_words() == 0
     worst = 0
     larger = 0
+    refills_before = model.split_refills
     for step in range(60):
+        # most deletes meet a full bank again, as inserts keep taking what is freed
+        if step and rng.random() < 0.7:
+            while await alloc(dut, model, 0, False) is not None:
+                pass
         largest = max(model.owned.values())
         order = rng.choice(range(largest + 1))
         addr, cycles = await timed_alloc(dut, model, order, True)
@@ -294,8 +299,9 @@ async def deletes_at_exhaustion(dut):
         await FallingEdge(dut.clk)
         await free(dut, model, victim)
         await FallingEdge(dut.clk)
-    dut._log.info("60 deletes at exhaustion, %d freed a larger block, worst %d cycles",
-                  larger, worst)
+    splits = model.split_refills - refills_before
+    dut._log.info("60 deletes at exhaustion, %d freed a larger block, %d refills split a "
+                  "larger block, worst %d cycles", larger, splits, worst)
     if model.depth > 128:
-        assert larger > 10
+        assert larger > 10 and splits > 5
     assert worst <= DELETE_BOUND
