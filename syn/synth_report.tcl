@@ -60,3 +60,28 @@ puts $out "\nWorst paths at WC"
 close $out
 report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 >> $report_file
+
+# PATHS BY UNIT
+# The worst path into each group below, so that the paths the review named are
+# reported even when another path is worse. A group that matches no pin is
+# written as missing, which the reader must treat as not measured.
+proc report_group { title pattern } {
+  global report_file
+  set pins [get_pins -quiet $pattern]
+  set out [open $report_file a]
+  if { [llength $pins] == 0 } {
+    puts $out "\n$title: MISSING, no pin matches $pattern"
+    close $out
+    return
+  }
+  puts $out [format "\n%s (%d endpoints)" $title [llength $pins]]
+  close $out
+  report_checks -path_delay max -corner WC -to $pins -group_path_count 1 \
+    -fields {fanout cap slew} -digits 1 >> $report_file
+}
+
+report_group "Trie level 4 macro inputs" {u_route_lookup.g_level?4?.u_ram.u_sram.*/*_in*}
+report_group "Route result macro inputs" {u_route_lookup.u_result_ram.u_sram.*/*_in*}
+report_group "Perform decision registers" {*.maint_hit_s0*/D}
+report_group "Error log" {u_fabric.u_error_log.*/D}
+report_group "Buddy allocators" {u_route_engine.g_alloc*/D}
