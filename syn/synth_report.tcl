@@ -80,8 +80,10 @@ proc report_group { title pattern } {
     -fields {fanout cap slew} -digits 1 >> $report_file
 }
 
-report_group "Trie level 4 macro inputs" {u_route_lookup.g_level?4?.u_ram.u_sram.*/*_in*}
-report_group "Route result macro inputs" {u_route_lookup.u_result_ram.u_sram.*/*_in*}
-report_group "Perform decision registers" {*.maint_hit_s0*/D}
-report_group "Error log" {u_fabric.u_error_log.*/D}
-report_group "Buddy allocators" {u_route_engine.g_alloc*/D}
+# The patterns leave out the unit's instance name, so that they match in the
+# top build and in the build of the unit alone.
+report_group "Trie level 4 macro inputs" {*g_level?4?.u_ram.u_sram.*/*_in*}
+report_group "Route result macro inputs" {*u_result_ram.u_sram.*/*_in*}
+report_group "Perform decision registers" {*maint_hit_s0*/D}
+report_group "Error log" {*u_error_log.*/D}
+report_group "Buddy allocators" {*g_alloc*/D}
