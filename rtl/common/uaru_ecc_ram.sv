@@ -142,9 +142,33 @@ module uaru_ecc_ram #(
   end
 
   // ---------------------------------------------------------------------------
+  // INIT REGISTER
+  // ---------------------------------------------------------------------------
+  // The init bus is registered here, so its range compare does not reach the
+  // array controls in the cycle it arrives. Each clear lands one cycle after
+  // the bus names it, which no access can meet, because keys and requests wait
+  // for init done.
+  logic             init_active_q;
+  logic             init_write_q;
+  logic [AddrW-1:0] init_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b0;
+      init_write_q  <= 1'b0;
+    end else if (fabric_ram_init.active || init_active_q) begin
+      init_active_q <= fabric_ram_init.active;
+      init_write_q  <= fabric_ram_init.active && (fabric_ram_init.addr < MaintAddrW'(Depth));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fabric_ram_init.active) init_addr_q <= AddrW'(fabric_ram_init.addr);
+  end
+
+  // ---------------------------------------------------------------------------
   // ARRAY PORT
   // ---------------------------------------------------------------------------
-  logic             init_write_s0;
   logic             lookup_read_s0;
   logic             ram_en;
   logic             ram_we;
@@ -152,15 +176,17 @@ module uaru_ecc_ram #(
   logic [CodeW-1:0] ram_wdata;
   logic [CodeW-1:0] ram_rdata_s1;
 
-  assign init_write_s0 = fabric_ram_init.active && (fabric_ram_init.addr < MaintAddrW'(Depth));
-  assign lookup_read_s0 = lookup_ram_rd_en_s0 && !maint_hit_s0 && !fabric_ram_init.active;
+  // A lookup never meets a maintenance access or init, which the checker
+  // asserts, so the read enable is not gated by them. That keeps the decision
+  // and init registers off the enable pins.
+  assign lookup_read_s0 = lookup_ram_rd_en_s0;
 
-  assign ram_en = init_write_s0 || maint_write_s0 || maint_array_read_s0 || lookup_read_s0;
-  assign ram_we = init_write_s0 || maint_write_s0;
+  assign ram_en = init_write_q || maint_write_s0 || maint_array_read_s0 || lookup_read_s0;
+  assign ram_we = init_write_q || maint_write_s0;
 
   always_comb begin
-    if (fabric_ram_init.active) begin
-      ram_addr  = AddrW'(fabric_ram_init.addr);
+    if (init_active_q) begin
+      ram_addr  = init_addr_q;
       ram_wdata = '0;
     end else if (maint_hit_s0) begin
       ram_addr  = AddrW'(head_req.addr);

@@ -20,7 +20,8 @@ module uaru_ecc_ram_sva
     input init_bus_t                  fabric_ram_init,
     input ecc_event_t                 ram_fabric_ecc,
     input logic                       perform_sm1,
-    input logic                       maint_hit_s0
+    input logic                       maint_hit_s0,
+    input logic                       init_active_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -43,6 +44,11 @@ module uaru_ecc_ram_sva
 
   assert property (@(posedge clk) disable iff (!rst_n)
     !(lookup_ram_rd_en_s0 && fabric_ram_init.active));
+
+  // The registered init write lands a cycle after the bus names it
+  assert property (@(posedge clk) disable iff (!rst_n) !(lookup_ram_rd_en_s0 && init_active_q));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(maint_hit_s0 && init_active_q));
 
   // MAINTENANCE PORT
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,5 +120,6 @@ bind uaru_ecc_ram uaru_ecc_ram_sva #(
     .fabric_ram_init    (fabric_ram_init),
     .ram_fabric_ecc     (ram_fabric_ecc),
     .perform_sm1        (perform_sm1),
-    .maint_hit_s0       (maint_hit_s0)
+    .maint_hit_s0       (maint_hit_s0),
+    .init_active_q      (init_active_q)
 );
