@@ -79,6 +79,84 @@ in ``uaru_top`` (reset synchronizer and the OR of the maintenance returns) is no
 Results
 -------
 
+Current RTL
+~~~~~~~~~~~
+
+``make synth`` was run on the RTL with the perform decision one stage ahead, the registered head
+copies, the two-step error log pick and the pipelined allocator pick. It took 1 h 30 min of wall
+time for Yosys on the shared machine. Three units were also synthesized alone at full size from
+the same configuration (``UARU_UNIT``), with the report script. All figures are before placement,
+so no high-fanout net is buffered yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Standard cells
+     - Macros
+     - Worst setup slack at WC
+   * - Full, ``uaru_top``
+     - 594,138 (78,600 um2)
+     - 1,026 (3,376,771 um2)
+     - -6,141.1 ps, total -46,044 ns
+   * - Full, ``uaru_route_lookup``
+     - 166,117
+     - 926
+     - -5,960.9 ps
+   * - Full, ``uaru_fabric``
+     - 42,345
+     - 0
+     - +1,129.4 ps
+
+The macros are 992 fakeram7_2048x39, 30 fakeram7_128x64, 2 fakeram7_256x256 and 2
+fakeregfile_64x64. The report names the worst path into each group below (full ``uaru_top``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Worst slack
+     - Path
+   * - Perform decision registers (``maint_hit_s0``)
+     - +1,436.8 ps
+     - Head copy ``min_seq`` through the 16-bit sequence compare
+   * - Error log, 44 ports
+     - +1,165.2 ps
+     - Queue write pointer to an entry
+   * - Buddy allocators
+     - +988.8 ps
+     - ``pick_order_q`` through the order select to ``group_q``
+   * - Trie level 4 macro inputs
+     - -4,280.4 ps
+     - Child address: 0.58 ns of add and select, then one cell driving ``addr_in`` of all 192 tiles
+       (960 fF, 6.15 ns unbuffered)
+   * - Route result macro inputs
+     - -6,141.1 ps
+     - The worst path of the build, below
+   * - Route result address (unit build)
+     - -4,298.6 ps
+     - Best-match entry add, 0.66 ns, then the same 192-tile net
+
+The path that failed by 6,149 ps before, from the arbiter's ``min_seq`` through a memory's perform
+decision to the macro enables, is gone. The decision now ends at a register with 1.4 ns to spare,
+and the perform register reaches the macro pins through one mux level (0.28 ns before the
+tile net in the unit build).
+
+The worst path of this run starts at the init engine's ``active`` bit, goes through the init
+gating of a memory to a select net of fanout 195 (962 fF, 6.1 ns unbuffered), and ends at the
+``ce_in`` pins of the route result macros. The RTL was changed after this run: each memory now
+registers the init bus, and the lookup read enable is no longer gated by init or by the perform
+register, which the checker shows can never meet it. That change has not been through
+``make synth``. A rerun of ``uaru_route_lookup`` alone is recorded below if it finished.
+
+Every remaining violation is a single cell driving one address or select bit into all tiles of a
+bank (192 tiles at 960 fF for the 64K-word banks), which the flow buffers only after placement.
+The logic in front of these nets takes at most 0.7 ns, so we expect the paths to close once the
+nets are buffered, but no placed run has shown it.
+
+Earlier runs
+~~~~~~~~~~~~
+
 Everything below was run with the flow above on an earlier state of the RTL, with the SECDED mask
 change described under "RTL changes made" applied, because without it the full build does not get
 through elaboration in reasonable time. The CRC change was applied only where a row says so. The RTL
@@ -121,7 +199,7 @@ Size
      - 1,026
      - 3,376,771
 
-The full-size row comes from a second ``make synth`` run on the current RTL (CRC, SECDED, completion
+The full-size row comes from a second ``make synth`` run on that RTL (CRC, SECDED, completion
 ``tlast`` and memory wrapper changes included), which took 45 minutes. The first attempt, on the
 earlier RTL, was stopped in ABC mapping after 50 minutes. The full build uses 992 fakeram7_2048x39, 30 fakeram7_128x64, 2 fakeram7_256x256 and 2
 fakeregfile_64x64 tiles (counted after elaboration, area from the LEF sizes). The small build uses 21 fakeram7_128x64, 8
@@ -176,7 +254,7 @@ Worst setup slack at WC on data pins, from ``syn/synth_report.tcl`` on the synth
      - +1,332.6 ps
      - ``m_result_axis_tready`` to ``output_intake_release``
 
-The full-size build on the current RTL has a worst setup slack of -6,149.1 ps at WC and a total
+The full-size build on that RTL had a worst setup slack of -6,149.1 ps at WC and a total
 negative slack of -47,981 ns before placement. The worst path starts at the arbiter's ``min_seq``,
 runs through the 16-bit sequence compare of a memory's perform decision (about 0.75 ns, a ripple of
 majority cells), and then drives one net with a fanout of 193 and 960 fF that the flow has not yet
@@ -184,7 +262,7 @@ buffered (6.2 ns on a single AO21 cell), through the row select to the ``ce_in``
 level-4 bank's macro tiles. The logic before that net takes 0.86 ns. The fix is in the RTL: decide a
 memory's perform one cycle early from the slot one stage ahead, register it, and drive the macro
 enables from that register, so that the sequence compare no longer feeds the macro pins in the same
-cycle. That change has not been made, so this path is a known timing miss.
+cycle. That change has since been made (see Current RTL).
 
 In the small ``uaru_top`` all 128 failing endpoints are the ``partial_s2`` flops of the flow hash
 (``uaru_crc32``), with a total negative slack of -156.6 ns. Every other path has positive slack before
@@ -248,3 +326,5 @@ Not run
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
 - A top-level test on the synthesized netlist. Only the reset check above was simulated.
+- ``make synth`` after the init register change of the memory wrapper, and ``make pnr`` on any of
+  the current RTL.
