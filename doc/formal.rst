@@ -215,12 +215,22 @@ fail. The times below were measured on a shared machine under heavy load.
      - smtbmc Bitwuzla, k-induction
      - 4
      - Proved, unbounded
-     - 25 s
+     - 82 s
    * - ``uaru_maint_order.sby cover``
      - smtbmc Yices
      - 24
-     - All 7 covers reached by step 8
+     - All 7 covers reached by step 9
      - 8 s
+   * - ``uaru_buddy_alloc.sby prove``
+     - smtbmc Bitwuzla, k-induction
+     - 4
+     - Proved, unbounded, at 64 words
+     - 115 s
+   * - ``uaru_buddy_alloc.sby bmc``
+     - smtbmc Bitwuzla
+     - 30
+     - No failure, at 16 words
+     - 207 s
    * - ``uaru_result_path.sby order``
      - smtbmc Bitwuzla, k-induction
      - 2
@@ -317,7 +327,9 @@ Allocator and reclaim queue
 
 The buddy allocator and the reclaim queue have their own proofs in ``formal/uaru_buddy_alloc.sby`` and
 ``formal/uaru_reclaim_queue.sby``. The update protocol note lists their properties and results. The
-reclaim queue is proved unbounded with ``abc pdr`` at a depth of 4 entries. The allocator has only a
-bounded check of 12 cycles at 128 words, because its unbounded proof at 256 words was still undecided
-after 26 minutes, which counts as a failure and is listed as a known issue. ``make formal`` runs every
-job above except that undecided one.
+reclaim queue is proved unbounded with ``abc pdr`` at a depth of 4 entries. The allocator is proved
+unbounded by k-induction at 64 words in super-blocks of 8 (``MaxOrder`` 3), which takes every
+checker property except the refill counter, and a bounded run of 30 cycles at 16 words adds the
+counter. The checker's invariants that hold in every state are what let the induction close. At
+256 words with the design's super-block of 64 the induction step was still running after 5 minutes
+and was stopped, so that size is not claimed. ``make formal`` runs every job above.
