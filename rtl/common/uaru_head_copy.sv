@@ -8,9 +8,9 @@ module uaru_head_copy
     output maint_head_t unit_ram_head
 );
 
-  logic                  head_valid_q;
-  logic [BubbleSeqW-1:0] head_min_seq_q;
-  maint_req_t            head_req_q;
+  logic                        head_valid_q;
+  logic       [BubbleSeqW-1:0] head_min_seq_q;
+  maint_req_t                  head_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

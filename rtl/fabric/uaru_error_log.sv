@@ -28,16 +28,16 @@ module uaru_error_log
   localparam int unsigned NumGroup = (NumEccPort + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
 
-  ecc_event_t                   group_corr        [NumGroup];
-  ecc_event_t                   group_uncorr      [NumGroup];
-  logic       [GroupCountW-1:0] group_count_corr  [NumGroup];
-  logic       [GroupCountW-1:0] group_count_uncorr[NumGroup];
-  ecc_event_t                   group_corr_q      [NumGroup];  // valid bit unused
-  ecc_event_t                   group_uncorr_q    [NumGroup];
+  ecc_event_t                   group_corr           [NumGroup];
+  ecc_event_t                   group_uncorr         [NumGroup];
+  logic       [GroupCountW-1:0] group_count_corr     [NumGroup];
+  logic       [GroupCountW-1:0] group_count_uncorr   [NumGroup];
+  ecc_event_t                   group_corr_q         [NumGroup];  // valid bit unused
+  ecc_event_t                   group_uncorr_q       [NumGroup];
   logic       [   NumGroup-1:0] group_corr_valid_q;
   logic       [   NumGroup-1:0] group_uncorr_valid_q;
-  logic       [GroupCountW-1:0] group_count_corr_q  [NumGroup];
-  logic       [GroupCountW-1:0] group_count_uncorr_q[NumGroup];
+  logic       [GroupCountW-1:0] group_count_corr_q   [NumGroup];
+  logic       [GroupCountW-1:0] group_count_uncorr_q [NumGroup];
   logic       [   NumGroup-1:0] group_seen;
   logic       [   NumGroup-1:0] group_seen_q;
 
@@ -99,7 +99,7 @@ module uaru_error_log
     count_corr = '0;
     count_uncorr = '0;
     for (int unsigned g = 0; g < NumGroup; g++) begin
-      count_corr = count_corr + EventCountW'(group_count_corr_q[g]);
+      count_corr   = count_corr + EventCountW'(group_count_corr_q[g]);
       count_uncorr = count_uncorr + EventCountW'(group_count_uncorr_q[g]);
       if (!pick_corr.valid && group_corr_valid_q[g]) pick_corr = group_corr_q[g];
       if (!pick_uncorr.valid && group_uncorr_valid_q[g]) pick_uncorr = group_uncorr_q[g];

@@ -20,22 +20,22 @@ module uaru_route_lookup
   localparam int unsigned RootAddrW = $clog2(TrieRootDepth);
   localparam int unsigned ResultAddrW = (ResultDepth > 1) ? $clog2(ResultDepth) : 1;
 
-  maint_done_t                 ram_route_done    [     NumRouteMem];
-  maint_rsp_t                  ram_route_rsp     [     NumRouteMem];
+  maint_done_t ram_route_done [     NumRouteMem];
+  maint_rsp_t  ram_route_rsp  [     NumRouteMem];
 
   // Input walk of each level, then the walk leaving the last level
-  trie_walk_t                  level_walk        [2:NumTrieLevel+1];
+  trie_walk_t  level_walk     [2:NumTrieLevel+1];
   // Slot one stage before each bank's access stage
-  slot_t                       level_slot        [2:NumTrieLevel+1];
+  slot_t       level_slot     [2:NumTrieLevel+1];
 
   // ---------------------------------------------------------------------------
   // HEAD COPY AND ROOT SLOT
   // ---------------------------------------------------------------------------
-  maint_head_t                 route_ram_head;
-  slot_t                       slot_s2;
-  slot_t                       slot_s3;
-  logic                        valid_s2;
-  logic                        valid_s3;
+  maint_head_t route_ram_head;
+  slot_t       slot_s2;
+  slot_t       slot_s3;
+  logic        valid_s2;
+  logic        valid_s3;
 
   uaru_head_copy u_head_copy (
       .clk             (clk),
@@ -72,10 +72,10 @@ module uaru_route_lookup
   // ---------------------------------------------------------------------------
   // ROOT TABLE
   // ---------------------------------------------------------------------------
-  logic                        root_ram_rd_en_s4;
-  logic        [RootAddrW-1:0] root_ram_addr_s4;
-  logic        [TrieRootW-1:0] ram_root_data_s6;
-  logic                        ram_root_err_s6;
+  logic                 root_ram_rd_en_s4;
+  logic [RootAddrW-1:0] root_ram_addr_s4;
+  logic [TrieRootW-1:0] ram_root_data_s6;
+  logic                 ram_root_err_s6;
 
   uaru_ecc_ram #(
       .MemId(MEM_TRIE_L1),

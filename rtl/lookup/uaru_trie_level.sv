@@ -14,7 +14,7 @@ module uaru_trie_level
     output logic       [ RamAddrW-1:0] level_ram_addr_s0,
     input  logic       [TrieNodeW-1:0] ram_level_node_s2,
     input  logic                       ram_level_err_s2,
-    output slot_t                      level_child_slot_s2,  // slot_sm1 of the next bank
+    output slot_t                      level_child_slot_s2,   // slot_sm1 of the next bank
     output trie_walk_t                 level_child_walk_s3
 );
 

@@ -10,47 +10,47 @@ module uaru_buddy_alloc_sva #(
     localparam int unsigned NumSuper = Depth / SuperWords,
     localparam int unsigned SuperW = (NumSuper > 1) ? $clog2(NumSuper) : 1
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  alloc_engine_ready,
-    input logic                  engine_alloc_req_valid,
-    input logic                  alloc_engine_req_ready,
-    input logic [    OrderW-1:0] engine_alloc_req_order,
-    input logic                  engine_alloc_req_reserve,
-    input logic                  alloc_engine_rsp_valid,
-    input logic                  alloc_engine_rsp_ok,
-    input logic [     AddrW-1:0] alloc_engine_rsp_addr,
-    input logic                  engine_alloc_free_valid,
-    input logic                  alloc_engine_free_ready,
-    input logic [     AddrW-1:0] engine_alloc_free_addr,
-    input logic [    OrderW-1:0] engine_alloc_free_order,
-    input logic [          31:0] alloc_csr_free_words,
-    input logic                  map_en,
-    input logic                  map_we,
-    input logic [    SuperW-1:0] map_addr,
+    input logic clk,
+    input logic rst_n,
+    input logic alloc_engine_ready,
+    input logic engine_alloc_req_valid,
+    input logic alloc_engine_req_ready,
+    input logic [OrderW-1:0] engine_alloc_req_order,
+    input logic engine_alloc_req_reserve,
+    input logic alloc_engine_rsp_valid,
+    input logic alloc_engine_rsp_ok,
+    input logic [AddrW-1:0] alloc_engine_rsp_addr,
+    input logic engine_alloc_free_valid,
+    input logic alloc_engine_free_ready,
+    input logic [AddrW-1:0] engine_alloc_free_addr,
+    input logic [OrderW-1:0] engine_alloc_free_order,
+    input logic [31:0] alloc_csr_free_words,
+    input logic map_en,
+    input logic map_we,
+    input logic [SuperW-1:0] map_addr,
     input logic [SuperWords-1:0] map_wdata,
-    input logic [  NumSuper-1:0] avail_q                 [NumOrder],
-    input logic [  NumOrder-1:0] reserve_valid_q,
-    input logic [     AddrW-1:0] reserve_addr_q          [NumOrder],
-    input logic                  refill_pick,             // pick state of a refill
-    input logic                  refill_write,            // map write of a refill
-    input logic                  pick_found,
-    input logic [    OrderW-1:0] pick_order,              // order being allocated
+    input logic [NumSuper-1:0] avail_q[NumOrder],
+    input logic [NumOrder-1:0] reserve_valid_q,
+    input logic [AddrW-1:0] reserve_addr_q[NumOrder],
+    input logic refill_pick,  // pick state of a refill
+    input logic refill_write,  // map write of a refill
+    input logic pick_found,
+    input logic [OrderW-1:0] pick_order,  // order being allocated
     // internal state, for the induction invariants, which only banks with a
     // full shadow check
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [          12:0] alloc_state,             // one-hot, see StIdle and on
-    input logic                  alloc_refill,
-    input logic                  alloc_reserve,
-    input logic [    OrderW-1:0] alloc_split_order,       // requested order
-    input logic [    OrderW-1:0] alloc_pick_order,        // order of the block that is split
-    input logic [    SuperW-1:0] alloc_super,
-    input logic [  MaxOrder-1:0] alloc_offset,
+    input logic [12:0] alloc_state,  // one-hot, see StIdle and on
+    input logic alloc_refill,
+    input logic alloc_reserve,
+    input logic [OrderW-1:0] alloc_split_order,  // requested order
+    input logic [OrderW-1:0] alloc_pick_order,  // order of the block that is split
+    input logic [SuperW-1:0] alloc_super,
+    input logic [MaxOrder-1:0] alloc_offset,
     input logic [SuperWords-1:0] alloc_word,
     input logic [SuperWords-1:0] alloc_free,
     input logic [SuperWords-1:0] alloc_map_rdata,
-    input logic [  NumOrder-1:0] alloc_pool_has,
-    input logic [    SuperW-1:0] alloc_init_super
+    input logic [NumOrder-1:0] alloc_pool_has,
+    input logic [SuperW-1:0] alloc_init_super
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -343,7 +343,7 @@ module uaru_buddy_alloc_sva #(
     bank_bits_t freeing_bits;
     row_t       op_row;
     row_t       shadow_row;
-    row_t       word_maximal[NumOrder];
+    row_t       word_maximal                                              [NumOrder];
     logic       pool_has_ok;
     logic       alloc_wait_ok;
     logic       busy_ok;
@@ -426,38 +426,48 @@ module uaru_buddy_alloc_sva #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !in_free || (((owned_q | reserve_bits) & op_bits) == '0));
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !in_free || aligned(AddrW'({alloc_super, alloc_offset}), alloc_split_order));
+    assert property (@(posedge clk) disable iff (!rst_n) !in_free || aligned(
+        AddrW'({alloc_super, alloc_offset}), alloc_split_order
+    ));
 
     // the row being split and the block taken from it
     assert property (@(posedge clk) disable iff (!rst_n)
         !in_split || (alloc_split_order <= alloc_pick_order) && (int'(alloc_pick_order) < NumOrder));
 
     assert property (@(posedge clk) disable iff (!rst_n) !(alloc_state[StGroup] ||
-        alloc_state[StSuper]) || (avail_q[order_slot(alloc_pick_order)] != '0));
+        alloc_state[StSuper]) || (avail_q[order_slot(
+        alloc_pick_order
+    )] != '0));
 
     assert property (@(posedge clk) disable iff (!rst_n)
         !(alloc_state[StRead] || alloc_state[StData] || alloc_state[StSplit]) ||
-        avail_q[order_slot(alloc_pick_order)][alloc_super]);
+        avail_q[order_slot(
+        alloc_pick_order
+    )][alloc_super]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         !(alloc_state[StData] || alloc_state[StFreeData]) || (alloc_map_rdata == shadow_row));
 
     assert property (@(posedge clk) disable iff (!rst_n) !alloc_state[StSplit] ||
         (alloc_word == shadow_row) &&
-        (alloc_free == word_maximal[order_slot(alloc_pick_order)]) && (alloc_free != '0));
+        (alloc_free == word_maximal[order_slot(
+        alloc_pick_order
+    )]) && (alloc_free != '0));
 
     assert property (@(posedge clk) disable iff (!rst_n) !alloc_state[StWrite] ||
         ((shadow_row & op_row) == '0) && (alloc_word == (shadow_row | op_row)) &&
-        aligned(AddrW'({alloc_super, alloc_offset}), alloc_split_order) && (op_row != '0));
+        aligned(
+        AddrW'({alloc_super, alloc_offset}), alloc_split_order
+    ) && (op_row != '0));
 
     assert property (@(posedge clk) disable iff (!rst_n)
         !alloc_state[StFreeWrite] || (alloc_word == (shadow_row & ~op_row)));
 
     // an engine request and a refill apart
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(in_alloc && alloc_refill) || !reserve_valid_q[order_slot(alloc_split_order)] &&
-        !alloc_busy_q && !alloc_reserve);
+        !(in_alloc && alloc_refill) || !reserve_valid_q[order_slot(
+        alloc_split_order
+    )] && !alloc_busy_q && !alloc_reserve);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         !(in_alloc && !alloc_refill) || alloc_busy_q && (alloc_order_q == alloc_split_order) &&
@@ -499,8 +509,7 @@ module uaru_buddy_alloc_sva #(
         end
       end
       for (int r = 0; r < NumSuper; r++) begin
-        if ((r < int'(alloc_init_super)) &&
-            (shadow_map_q[r*SuperWords+:SuperWords] != init_row(r)))
+        if ((r < int'(alloc_init_super)) && (shadow_map_q[r*SuperWords+:SuperWords] != init_row(r)))
           init_ok = 1'b0;
       end
     end
@@ -601,17 +610,16 @@ module uaru_buddy_alloc_sva #(
   // finds its block, and its reserve is valid after the map write. The states
   // from the pick to idle are a fixed run of RefillCycles, and no reserve goes
   // missing while one is refillable, so the bound below follows.
-  logic                refill_due_q;
-  logic                refill_written_q;
-  logic [  OrderW-1:0] refill_order_q;
+  logic              refill_due_q;
+  logic              refill_written_q;
+  logic [OrderW-1:0] refill_order_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refill_due_q     <= 1'b0;
       refill_written_q <= 1'b0;
     end else begin
-      refill_due_q     <= alloc_engine_ready && idle && !engine_alloc_free_valid &&
-          (refillable != '0);
+      refill_due_q <= alloc_engine_ready && idle && !engine_alloc_free_valid && (refillable != '0);
       refill_written_q <= refill_write;
     end
   end
@@ -625,7 +633,9 @@ module uaru_buddy_alloc_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !refill_pick || pick_found);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !refill_written_q || reserve_valid_q[order_slot(refill_order_q)]);
+      !refill_written_q || reserve_valid_q[order_slot(
+      refill_order_q
+  )]);
 
   // Every refillable reserve is back within the bound, counted from the last
   // free, which goes first. The unbounded proof takes the three steps above
@@ -685,33 +695,33 @@ bind uaru_buddy_alloc uaru_buddy_alloc_sva #(
     .Depth   (Depth),
     .MaxOrder(MaxOrder)
 ) u_uaru_buddy_alloc_sva (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .alloc_engine_ready      (alloc_engine_ready),
-    .engine_alloc_req_valid  (engine_alloc_req_valid),
-    .alloc_engine_req_ready  (alloc_engine_req_ready),
-    .engine_alloc_req_order  (engine_alloc_req_order),
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_engine_ready(alloc_engine_ready),
+    .engine_alloc_req_valid(engine_alloc_req_valid),
+    .alloc_engine_req_ready(alloc_engine_req_ready),
+    .engine_alloc_req_order(engine_alloc_req_order),
     .engine_alloc_req_reserve(engine_alloc_req_reserve),
-    .alloc_engine_rsp_valid  (alloc_engine_rsp_valid),
-    .alloc_engine_rsp_ok     (alloc_engine_rsp_ok),
-    .alloc_engine_rsp_addr   (alloc_engine_rsp_addr),
-    .engine_alloc_free_valid (engine_alloc_free_valid),
-    .alloc_engine_free_ready (alloc_engine_free_ready),
-    .engine_alloc_free_addr  (engine_alloc_free_addr),
-    .engine_alloc_free_order (engine_alloc_free_order),
-    .alloc_csr_free_words    (alloc_csr_free_words),
-    .map_en                  (map_en),
-    .map_we                  (map_we),
-    .map_addr                (map_addr),
-    .map_wdata               (map_wdata),
-    .avail_q                 (avail_q),
-    .reserve_valid_q         (reserve_valid_q),
-    .reserve_addr_q          (reserve_addr_q),
-    .refill_pick             (state_q == ST_ALLOC_PICK && refill_q),
-    .refill_write            (state_q == ST_ALLOC_WRITE && refill_q),
-    .pick_found              (pool_found),
-    .pick_order              (order_q),
-    .alloc_state             ({
+    .alloc_engine_rsp_valid(alloc_engine_rsp_valid),
+    .alloc_engine_rsp_ok(alloc_engine_rsp_ok),
+    .alloc_engine_rsp_addr(alloc_engine_rsp_addr),
+    .engine_alloc_free_valid(engine_alloc_free_valid),
+    .alloc_engine_free_ready(alloc_engine_free_ready),
+    .engine_alloc_free_addr(engine_alloc_free_addr),
+    .engine_alloc_free_order(engine_alloc_free_order),
+    .alloc_csr_free_words(alloc_csr_free_words),
+    .map_en(map_en),
+    .map_we(map_we),
+    .map_addr(map_addr),
+    .map_wdata(map_wdata),
+    .avail_q(avail_q),
+    .reserve_valid_q(reserve_valid_q),
+    .reserve_addr_q(reserve_addr_q),
+    .refill_pick(state_q == ST_ALLOC_PICK && refill_q),
+    .refill_write(state_q == ST_ALLOC_WRITE && refill_q),
+    .pick_found(pool_found),
+    .pick_order(order_q),
+    .alloc_state({
       state_q == ST_SUMMARY,
       state_q == ST_FREE_WRITE,
       state_q == ST_FREE_DATA,
@@ -726,15 +736,15 @@ bind uaru_buddy_alloc uaru_buddy_alloc_sva #(
       state_q == ST_IDLE,
       state_q == ST_INIT
     }),
-    .alloc_refill            (refill_q),
-    .alloc_reserve           (reserve_q),
-    .alloc_split_order       (order_q),
-    .alloc_pick_order        (pick_order_q),
-    .alloc_super             (super_q),
-    .alloc_offset            (offset_q),
-    .alloc_word              (word_q),
-    .alloc_free              (free_q),
-    .alloc_map_rdata         (map_rdata),
-    .alloc_pool_has          (pool_has_q),
-    .alloc_init_super        (init_super_q)
+    .alloc_refill(refill_q),
+    .alloc_reserve(reserve_q),
+    .alloc_split_order(order_q),
+    .alloc_pick_order(pick_order_q),
+    .alloc_super(super_q),
+    .alloc_offset(offset_q),
+    .alloc_word(word_q),
+    .alloc_free(free_q),
+    .alloc_map_rdata(map_rdata),
+    .alloc_pool_has(pool_has_q),
+    .alloc_init_super(init_super_q)
 );

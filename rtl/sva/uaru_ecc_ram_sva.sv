@@ -63,10 +63,11 @@ module uaru_ecc_ram_sva
 
   // The head must not move between the decision and the access
   assert property (@(posedge clk) disable iff (!rst_n)
-    maint_hit_s0 |-> fabric_ram_head.valid && fabric_ram_head.req == $past(fabric_ram_head.req));
+    maint_hit_s0 |-> fabric_ram_head.valid && fabric_ram_head.req == $past(
+      fabric_ram_head.req
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(maint_hit_s0 && fabric_ram_init.active));
+  assert property (@(posedge clk) disable iff (!rst_n) !(maint_hit_s0 && fabric_ram_init.active));
 
   // Done is registered, and the head is not performed again until the next
   // head has had time to arrive

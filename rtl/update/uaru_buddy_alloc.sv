@@ -189,8 +189,8 @@ module uaru_buddy_alloc #(
   always_comb begin
     pool_at_least[NumOrder-1] = pool_has_q[NumOrder-1];
     for (int j = NumOrder - 2; j >= 0; j--) pool_at_least[j] = pool_at_least[j+1] || pool_has_q[j];
-    refill_need = pool_at_least & ~reserve_valid_q;
-    refill_any = refill_need != '0;
+    refill_need  = pool_at_least & ~reserve_valid_q;
+    refill_any   = refill_need != '0;
     refill_order = '0;
     for (int j = NumOrder - 1; j >= 0; j--) begin
       if (refill_need[j]) refill_order = OrderW'(j);
@@ -220,13 +220,13 @@ module uaru_buddy_alloc #(
   // ---------------------------------------------------------------------------
   // SEARCH
   // ---------------------------------------------------------------------------
-  logic                         pool_found;
-  logic         [   OrderW-1:0] pool_order;
-  logic         [ NumGroup-1:0] group_has;
-  logic         [GroupSize-1:0] group_avail;
-  logic         [ InGroupW-1:0] in_group;
-  logic         [   SuperW-1:0] super_pick;
-  logic         [   GroupW-1:0] group_pick;
+  logic                 pool_found;
+  logic [   OrderW-1:0] pool_order;
+  logic [ NumGroup-1:0] group_has;
+  logic [GroupSize-1:0] group_avail;
+  logic [ InGroupW-1:0] in_group;
+  logic [   SuperW-1:0] super_pick;
+  logic [   GroupW-1:0] group_pick;
 
   // Smallest order with a maximal free block that is large enough
   always_comb begin
@@ -263,7 +263,7 @@ module uaru_buddy_alloc #(
   // The lowest maximal free block of the picked order is split: the row is
   // registered with its free blocks, then the lowest one is isolated and the
   // requested block marked at its start.
-  map_word_t data_maximal[NumOrder];
+  map_word_t data_maximal [NumOrder];
   map_word_t split_start;
   map_word_t release_word;
 
