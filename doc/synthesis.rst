@@ -147,7 +147,38 @@ gating of a memory to a select net of fanout 195 (962 fF, 6.1 ns unbuffered), an
 ``ce_in`` pins of the route result macros. The RTL was changed after this run: each memory now
 registers the init bus, and the lookup read enable is no longer gated by init or by the perform
 register, which the checker shows can never meet it. That change has not been through
-``make synth``. A rerun of ``uaru_route_lookup`` alone is recorded below if it finished.
+``make synth`` at the top. ``uaru_route_lookup`` was synthesized alone again with it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``uaru_route_lookup``, full size
+     - Before
+     - After
+   * - Standard cells
+     - 166,117
+     - 170,037
+   * - Worst setup slack at WC
+     - -5,960.9 ps
+     - -5,831.1 ps
+   * - Total negative slack at WC
+     - -44,621 ns
+     - -17,807 ns
+   * - Worst path
+     - Init bus through the range compare to a 193-load select net
+     - ``init_write_q`` straight into a 194-load write enable net
+   * - Trie level 4 macro inputs
+     - -4,510.7 ps
+     - -5,277.1 ps, from ``init_write_q`` through one NAND2 into 193 loads
+   * - Route result macro inputs
+     - -5,960.9 ps
+     - -4,365.2 ps, the best-match add (0.66 ns) into a 192-load address net
+   * - Perform decision registers
+     - +1,485.9 ps
+     - +1,481.7 ps
+
+After the change the enables and the init path start at a register of the memory with one gate
+in front of the tile net, so the worst slack is now set by the load of that net alone.
 
 Every remaining violation is a single cell driving one address or select bit into all tiles of a
 bank (192 tiles at 960 fF for the 64K-word banks), which the flow buffers only after placement.
