@@ -126,7 +126,10 @@ access stage (``slot_sm1`` of ``uaru_ecc_ram``), and registered. The enable, wri
 select and check bits of the array are therefore flops in the access cycle, and the write data and
 address come straight from the head register. This keeps the ``min_seq`` compare and the head
 decode out of the cycle that drives the macro pins. Before this change the compare drove the enables
-of a trie bank's 193 macro tiles in the same cycle and missed the clock by 6.1 ns.
+of a trie bank's 193 macro tiles in the same cycle and missed the clock by 6.1 ns. For the same
+reason each memory registers the init bus, so a clear lands one cycle after the init engine names
+the word, and the lookup read enable goes to the array ungated, since a lookup never meets a
+maintenance access or init (the memory's checker asserts both).
 
 Each unit (route lookup, next hop) keeps its own copy of the head in ``uaru_head_copy``, one cycle
 behind the fabric, and its memories decide from that copy. No net leaves the fabric and fans out
