@@ -123,13 +123,33 @@ then takes that slot like a command bubble, and the intake counts it as a bubble
 slot. A force that arrives while a forced bubble is already due is served by that bubble.
 
 Executors (the host table writer, the route engine, and later the ACL writer, counters and scrubber)
-post requests to one queue in the fabric in posting order. The queue's head is broadcast to every
-memory with ``min_seq``, the sequence number of the bubble that performed the previous access. A
-memory performs the head when it names that memory and the slot in the memory's access stage is a
-bubble no older than ``min_seq``. The memory reports the access from a register in the next cycle, in
-which the fabric removes the head and ``min_seq`` takes the performing bubble's number. The memory does
-not perform in that cycle, so no second bubble can perform the head, and at most one access is
-performed every two cycles. The fabric treats its own barriers the same way.
+post requests to one queue in the fabric in posting order. The queue's head and ``min_seq``, the
+sequence number of the bubble that performed the previous access, go to every unit. A memory performs
+the head when it names that memory and the slot in the memory's access stage is a bubble no older than
+``min_seq``. The memory reports the access from a register in the next cycle, in which the fabric
+removes the head and ``min_seq`` takes the performing bubble's number. The fabric treats its own
+barriers the same way.
+
+The perform decision is taken one cycle ahead of the access, from the slot one stage before the
+access stage (``slot_sm1`` of ``uaru_ecc_ram``), and registered. The enable, write enable, address
+select and check bits of the array are therefore flops in the access cycle, and the write data and
+address come straight from the head register. This keeps the ``min_seq`` compare and the head
+decode out of the cycle that drives the macro pins. Before this change the compare drove the enables
+of a trie bank's 193 macro tiles in the same cycle and missed the clock by 6.1 ns. For the same
+reason each memory registers the init bus, so a clear lands one cycle after the init engine names
+the word, and the lookup read enable goes to the array ungated, since a lookup never meets a
+maintenance access or init (the memory's checker asserts both).
+
+Each unit (route lookup, next hop) keeps its own copy of the head in ``uaru_head_copy``, one cycle
+behind the fabric, and its memories decide from that copy. No net leaves the fabric and fans out
+across the chip in the decision cycle. The next head reaches the copies three cycles after an access
+(the done register, the fabric's head register and the copy), so a memory holds off decisions in the
+three cycles from its access on and cannot perform the old head twice. Accesses are therefore at
+least four cycles apart. The ``HeadDelay``
+parameter of ``uaru_ecc_ram`` gives the copy's delay, and a unit without a copy sets it to 0.
+
+The visibility rules below are unchanged, because the access is still performed while the bubble is
+in the memory's access stage, with keys ahead of it already read and keys behind it not yet.
 
 - Every command access, reads included, is performed in posting order, each in a bubble no older than
   the previous one. A key therefore sees a prefix of the write sequence at every memory, never a commit
@@ -279,8 +299,11 @@ delete that finds no free block retries once after the reclaim queue has emptied
 means that memory is short with no block still waiting for its grace period.
 
 Each allocator keeps a delete reserve of one free block of every order. Inserts never take it, so a
-delete always finds the one new block it needs, even in a full bank. The block that the delete frees
-refills the reserve after its grace period. ALLOC_FREE leaves the reserve out.
+delete always finds the one new block it needs, even in a full bank. A missing reserve is refilled
+from the pool as soon as the pool holds a block of that order or larger, by splitting a larger block
+when needed, and the allocator takes no request until it has done so. The block that a delete frees
+is of the order it took or larger, so once that block is back from the reclaim queue the reserve is
+whole again. ALLOC_FREE leaves the reserve out.
 
 Bank sizes
 ----------
@@ -519,6 +542,11 @@ checker on the scrubber asserts that every offer is taken in its own cycle.
 
 The top level of this build lists the built memories in ``ScrubMemories`` and the requesters whose
 offers hold the scrubber back in ``req_scrub_other_valid``. Both must grow as the other units land.
+
+The error log takes one event port per memory, 44 in all. It picks the lowest valid port of each type
+and counts the events in two registered steps, first within groups of eight ports and then across the
+six groups, so no stage selects among all 44. An event reaches its log and the counters two cycles
+after the memory reports it.
 
 Rules for the units not built yet
 ---------------------------------

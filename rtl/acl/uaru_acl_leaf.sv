@@ -5,6 +5,7 @@ module uaru_acl_leaf
 (
     input  logic          clk,
     input  logic          rst_n,
+    input  slot_t         walk_leaf_slot_s30,
     // The table, version and enable of the key were used by the walker
     /* verilator lint_off UNUSEDSIGNAL */
     input  acl_walk_out_t walk_leaf_req_s31,
@@ -85,6 +86,15 @@ module uaru_acl_leaf
   // ---------------------------------------------------------------------------
   // LANE BANKS
   // ---------------------------------------------------------------------------
+  maint_head_t leaf_ram_head;
+
+  uaru_head_copy u_head_copy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fabric_unit_head(fabric_ram_head),
+      .unit_ram_head   (leaf_ram_head)
+  );
+
   logic        [AclLaneWordW-1:0] lane_word_s33  [AclLanes];
   logic        [    AclLanes-1:0] lane_error_s33;
   maint_done_t                    lane_done      [AclLanes];
@@ -98,12 +108,12 @@ module uaru_acl_leaf
     ) u_ram (
         .clk                (clk),
         .rst_n              (rst_n),
-        .slot_s0            (walk_leaf_req_s31.key.slot),
+        .slot_sm1           (walk_leaf_slot_s30),
         .lookup_ram_rd_en_s0(lane_read_s31[lane]),
         .lookup_ram_addr_s0 (RowAddrW'(walk_leaf_req_s31.row)),
         .ram_lookup_data_s2 (lane_word_s33[lane]),
         .ram_lookup_err_s2  (lane_error_s33[lane]),
-        .fabric_ram_head    (fabric_ram_head),
+        .fabric_ram_head    (leaf_ram_head),
         .ram_fabric_done    (lane_done[lane]),
         .ram_fabric_rsp     (lane_rsp[lane]),
         .fabric_ram_init    (fabric_ram_init),

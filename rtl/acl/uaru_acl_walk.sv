@@ -5,12 +5,14 @@ module uaru_acl_walk
 (
     input  logic          clk,
     input  logic          rst_n,
+    input  slot_t         intake_acl_slot_s1,
     input  acl_key_t      intake_acl_key_s4,
     input  maint_head_t   fabric_ram_head,
     input  init_bus_t     fabric_ram_init,
     output maint_done_t   walk_fabric_done,
     output maint_rsp_t    walk_fabric_rsp,
     output ecc_event_t    walk_fabric_ecc  [AclWalkEccPorts],
+    output slot_t         walk_leaf_slot_s30,  // slot_sm1 of the lane banks
     output acl_walk_out_t walk_leaf_req_s31
 );
 
@@ -19,6 +21,47 @@ module uaru_acl_walk
 
   // Input walk of each level, then the walk leaving the last level
   acl_walk_t   level_walk   [1:AclLevels+1];
+  // Slot one stage before each bank's access stage
+  slot_t       level_slot   [1:AclLevels+1];
+
+  // ---------------------------------------------------------------------------
+  // HEAD COPY AND ROOT SLOT
+  // ---------------------------------------------------------------------------
+  maint_head_t walk_ram_head;
+  slot_t       slot_s2;
+  slot_t       slot_s3;
+  logic        valid_s2;
+  logic        valid_s3;
+
+  uaru_head_copy u_head_copy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fabric_unit_head(fabric_ram_head),
+      .unit_ram_head   (walk_ram_head)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+    end else begin
+      if (intake_acl_slot_s1.valid || valid_s2) valid_s2 <= intake_acl_slot_s1.valid;
+      if (valid_s2 || valid_s3) valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_acl_slot_s1.valid) slot_s2 <= intake_acl_slot_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) slot_s3 <= slot_s2;
+  end
+
+  always_comb begin
+    level_slot[1] = slot_s3;
+    level_slot[1].valid = valid_s3;
+  end
 
   // ---------------------------------------------------------------------------
   // WALK START
@@ -50,12 +93,12 @@ module uaru_acl_walk
     ) u_ram (
         .clk                (clk),
         .rst_n              (rst_n),
-        .slot_s0            (level_walk[k].key.slot),
+        .slot_sm1           (level_slot[k]),
         .lookup_ram_rd_en_s0(level_ram_rd_en),
         .lookup_ram_addr_s0 (level_ram_addr),
         .ram_lookup_data_s2 (ram_level_data),
         .ram_lookup_err_s2  (ram_level_err),
-        .fabric_ram_head    (fabric_ram_head),
+        .fabric_ram_head    (walk_ram_head),
         .ram_fabric_done    (ram_walk_done[k-1]),
         .ram_fabric_rsp     (ram_walk_rsp[k-1]),
         .fabric_ram_init    (fabric_ram_init),
@@ -72,6 +115,7 @@ module uaru_acl_walk
         .level_ram_addr_s0   (level_ram_addr),
         .ram_level_data_s2   (ram_level_data),
         .ram_level_err_s2    (ram_level_err),
+        .level_child_slot_s2 (level_slot[k+1]),
         .level_child_walk_s3 (level_walk[k+1])
     );
   end
@@ -86,6 +130,7 @@ module uaru_acl_walk
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign walk_last_s31 = level_walk[AclLevels+1];
+  assign walk_leaf_slot_s30 = level_slot[AclLevels+1];
 
   always_comb begin
     walk_leaf_req_s31.key = walk_last_s31.key;

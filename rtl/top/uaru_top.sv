@@ -115,6 +115,7 @@ module uaru_top
   slot_t       intake_fabric_slot_s1;
   lookup_key_t intake_route_key_s4;
   route_out_t  route_nexthop_out_s40;
+  slot_t         walk_leaf_slot_s30;
   acl_walk_out_t walk_leaf_req_s31;
   acl_out_t    leaf_nexthop_acl_s40;
   logic        nexthop_output_valid_s50;
@@ -326,12 +327,14 @@ module uaru_top
   uaru_acl_walk u_acl_walk (
     .clk               (clk),
     .rst_n             (rst_sync_n),
+    .intake_acl_slot_s1(intake_fabric_slot_s1),
     .intake_acl_key_s4 (intake_acl_key_s4),
     .fabric_ram_head   (fabric_ram_head),
     .fabric_ram_init   (fabric_ram_init),
     .walk_fabric_done  (walk_fabric_done),
     .walk_fabric_rsp   (walk_fabric_rsp),
     .walk_fabric_ecc   (walk_fabric_ecc),
+    .walk_leaf_slot_s30(walk_leaf_slot_s30),
     .walk_leaf_req_s31 (walk_leaf_req_s31)
   );
 
@@ -354,6 +357,7 @@ module uaru_top
   uaru_route_lookup u_route_lookup (
     .clk                   (clk),
     .rst_n                 (rst_sync_n),
+    .intake_route_slot_s1  (intake_fabric_slot_s1),
     .intake_route_key_s4   (intake_route_key_s4),
     .fabric_ram_head       (fabric_ram_head),
     .fabric_ram_init       (fabric_ram_init),
@@ -367,6 +371,7 @@ module uaru_top
   uaru_acl_leaf u_acl_leaf (
     .clk                  (clk),
     .rst_n                (rst_sync_n),
+    .walk_leaf_slot_s30   (walk_leaf_slot_s30),
     .walk_leaf_req_s31    (walk_leaf_req_s31),
     .fabric_ram_head      (fabric_ram_head),
     .fabric_ram_init      (fabric_ram_init),

@@ -16,7 +16,7 @@ from packing import ECC_EVENT, INIT_BUS, MAINT_DONE, MAINT_HEAD, MAINT_REQ, MAIN
 
 ROWS = 128  # AclRows of the small build
 MEM_ACL_LANE0 = 34
-LATENCY = 9  # stage 31 to the stage 40 register
+LATENCY = 10  # harness input at stage 30 to the stage 40 register
 EVENT_DELAY = 2
 FULL = (1 << 16) - 1
 
@@ -59,11 +59,11 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        assert len(dut.walk_leaf_req_s31) == M.WALK_OUT.width
+        assert len(dut.walk_leaf_req_s30) == M.WALK_OUT.width
         assert len(dut.leaf_nexthop_acl_s40) == M.ACL_OUT.width
         Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
-        dut.walk_leaf_req_s31.value = 0
+        dut.walk_leaf_req_s30.value = 0
         dut.fabric_ram_head.value = 0
         dut.fabric_ram_init.value = 0
         await ClockCycles(dut.clk, 5)
@@ -125,7 +125,7 @@ class Bench:
             self.schedule_events(record, cycle)
         self.sent[cycle] = (slot, record)
         fields = {name: value for name, value in record.items()}
-        dut.walk_leaf_req_s31.value = M.WALK_OUT.pack(slot=M.SLOT.pack(**slot), **fields)
+        dut.walk_leaf_req_s30.value = M.WALK_OUT.pack(slot=M.SLOT.pack(**slot), **fields)
         if self.ops:
             op = self.ops[0]
             request = MAINT_REQ.pack(requester=REQ_ACL, mem=MEM_ACL_LANE0 + op["lane"],

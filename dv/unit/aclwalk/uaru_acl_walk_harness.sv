@@ -64,6 +64,7 @@ module uaru_acl_walk_harness
   maint_rsp_t                       walk_fabric_rsp;
   ecc_event_t                       walk_fabric_ecc          [AclWalkEccPorts];
   acl_walk_out_t                    walk_leaf_req_s31;
+  slot_t                            walk_leaf_slot_s30;
   lookup_key_t                      intake_route_key_s4;
   acl_key_t                         intake_acl_key_s4;
   logic                             output_intake_release;
@@ -128,7 +129,7 @@ module uaru_acl_walk_harness
     ) u_lane_ram (
         .clk                (clk),
         .rst_n              (rst_n),
-        .slot_s0            (walk_leaf_req_s31.key.slot),
+        .slot_sm1           (walk_leaf_slot_s30),
         .lookup_ram_rd_en_s0(1'b0),
         .lookup_ram_addr_s0 ('0),
         .ram_lookup_data_s2 (lane_data[lane]),
@@ -215,12 +216,14 @@ module uaru_acl_walk_harness
   uaru_acl_walk u_acl_walk (
       .clk              (clk),
       .rst_n            (rst_n),
+      .intake_acl_slot_s1(intake_fabric_slot_s1),
       .intake_acl_key_s4(intake_acl_key_s4),
       .fabric_ram_head  (fabric_ram_head),
       .fabric_ram_init  (fabric_ram_init),
       .walk_fabric_done (walk_fabric_done),
       .walk_fabric_rsp  (walk_fabric_rsp),
       .walk_fabric_ecc  (walk_fabric_ecc),
+      .walk_leaf_slot_s30(walk_leaf_slot_s30),
       .walk_leaf_req_s31(walk_leaf_req_s31)
   );
 
