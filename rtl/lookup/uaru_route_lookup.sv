@@ -1,4 +1,4 @@
-// Route lookup: root table, trie levels 2 to 11 and the route result memory.
+// Route lookup: trie, host table, long-prefix table and the route result memory.
 module uaru_route_lookup
   import uaru_pkg::*;
   import uaru_trie_pkg::*;
@@ -10,7 +10,14 @@ module uaru_route_lookup
     input  init_bus_t   fabric_ram_init,
     output maint_done_t route_fabric_done,
     output maint_rsp_t  route_fabric_rsp,
-    output ecc_event_t  route_fabric_ecc     [NumTrieLevel+1],
+    output ecc_event_t  route_fabric_ecc       [NumTrieLevel+1],
+    output ecc_event_t  hostlp_fabric_ecc      [HostLpEccPorts],
+    output logic        repair_fabric_req_valid,
+    output maint_req_t  repair_fabric_req,
+    input  logic        fabric_repair_req_ready,
+    input  maint_perf_t fabric_req_perf,
+    input  maint_rsp_t  fabric_req_rsp,
+    output logic        repair_intake_pending,
     output route_out_t  route_nexthop_out_s40
 );
 
@@ -110,6 +117,54 @@ module uaru_route_lookup
   end
 
   // ---------------------------------------------------------------------------
+  // HOST TABLE
+  // ---------------------------------------------------------------------------
+  maint_done_t  host_route_done;
+  maint_rsp_t   host_route_rsp;
+  logic         host_result_valid_s37;
+  table_match_t host_result_match_s37;
+
+  uaru_host_table u_host_table (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .intake_host_key_s4   (intake_route_key_s4),
+      .fabric_ram_head      (fabric_ram_head),
+      .fabric_ram_init      (fabric_ram_init),
+      .host_fabric_done     (host_route_done),
+      .host_fabric_rsp      (host_route_rsp),
+      .host_fabric_ecc      (hostlp_fabric_ecc[0:HostBanks-1]),
+      .host_result_valid_s37(host_result_valid_s37),
+      .host_result_match_s37(host_result_match_s37)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LONG-PREFIX TABLE
+  // ---------------------------------------------------------------------------
+  maint_done_t  lp_route_done;
+  maint_rsp_t   lp_route_rsp;
+  logic         lp_result_valid_s37;
+  table_match_t lp_result_match_s37;
+
+  uaru_long_prefix u_long_prefix (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .intake_lp_key_s4       (intake_route_key_s4),
+      .fabric_ram_head        (fabric_ram_head),
+      .fabric_ram_init        (fabric_ram_init),
+      .lp_fabric_done         (lp_route_done),
+      .lp_fabric_rsp          (lp_route_rsp),
+      .lp_fabric_ecc          (hostlp_fabric_ecc[HostBanks:HostBanks+1]),
+      .repair_fabric_req_valid(repair_fabric_req_valid),
+      .repair_fabric_req      (repair_fabric_req),
+      .fabric_repair_req_ready(fabric_repair_req_ready),
+      .fabric_req_perf        (fabric_req_perf),
+      .fabric_req_rsp         (fabric_req_rsp),
+      .repair_intake_pending  (repair_intake_pending),
+      .lp_result_valid_s37    (lp_result_valid_s37),
+      .lp_result_match_s37    (lp_result_match_s37)
+  );
+
+  // ---------------------------------------------------------------------------
   // ROUTE RESULT
   // ---------------------------------------------------------------------------
   logic                   result_ram_rd_en_s37;
@@ -140,6 +195,10 @@ module uaru_route_lookup
       .clk                  (clk),
       .rst_n                (rst_n),
       .trie_result_walk_s37 (level_walk[NumTrieLevel+1]),
+      .host_result_valid_s37(host_result_valid_s37),
+      .host_result_match_s37(host_result_match_s37),
+      .lp_result_valid_s37  (lp_result_valid_s37),
+      .lp_result_match_s37  (lp_result_match_s37),
       .result_ram_rd_en_s37 (result_ram_rd_en_s37),
       .result_ram_addr_s37  (result_ram_addr_s37),
       .ram_result_data_s39  (ram_result_data_s39),
@@ -152,8 +211,8 @@ module uaru_route_lookup
   // ---------------------------------------------------------------------------
   // At most one memory performs the head in a cycle, so an OR merges them.
   always_comb begin
-    route_fabric_done = '0;
-    route_fabric_rsp  = '0;
+    route_fabric_done = host_route_done | lp_route_done;
+    route_fabric_rsp  = host_route_rsp | lp_route_rsp;
     for (int i = 0; i < NumRouteMem; i++) begin
       route_fabric_done = route_fabric_done | ram_route_done[i];
       route_fabric_rsp  = route_fabric_rsp | ram_route_rsp[i];

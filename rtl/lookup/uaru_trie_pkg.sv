@@ -83,4 +83,15 @@ package uaru_trie_pkg;
     return resolved;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // HOST AND LONG-PREFIX MATCHES
+  // ---------------------------------------------------------------------------
+  // Carried beside the walk to the route result stage
+  typedef struct packed {
+    logic                  error;   // uncorrectable entry the key depends on
+    logic                  hit;
+    logic [PrefixLenW-1:0] length;
+    route_res_t            result;
+  } table_match_t;
+
 endpackage

@@ -87,6 +87,10 @@ module uaru_top
   maint_done_t nexthop_fabric_done;
   maint_rsp_t  nexthop_fabric_rsp;
   ecc_event_t  nexthop_fabric_ecc   [NexthopEccPorts];
+  ecc_event_t  hostlp_fabric_ecc    [HostLpEccPorts];
+  logic        repair_fabric_req_valid;
+  maint_req_t  repair_fabric_req;
+  logic        repair_intake_pending;
 
   // PIPELINE
   slot_t       intake_fabric_slot_s1;
@@ -157,6 +161,8 @@ module uaru_top
     req_fabric_req[REQ_HOST]    = host_fabric_req;
     req_fabric_valid[REQ_ROUTE] = route_fabric_req_valid;
     req_fabric_req[REQ_ROUTE]   = route_fabric_req;
+    req_fabric_valid[REQ_REPAIR] = repair_fabric_req_valid;
+    req_fabric_req[REQ_REPAIR]   = repair_fabric_req;
   end
 
   // MEMORY COLLECTION
@@ -173,6 +179,9 @@ module uaru_top
     end
     for (int unsigned index = 0; index < NexthopEccPorts; index++) begin
       ram_fabric_ecc[EccBaseNexthop+index] = nexthop_fabric_ecc[index];
+    end
+    for (int unsigned index = 0; index < HostLpEccPorts; index++) begin
+      ram_fabric_ecc[EccBaseHostLp+index] = hostlp_fabric_ecc[index];
     end
   end
 
@@ -201,13 +210,13 @@ module uaru_top
   assign unused_pending_units = ^{host_exe_start, host_exe_cmd, csr_route_bucket_budget,
                                   csr_scrub_enable, csr_scrub_interval, csr_scrub_timer};
 
-  assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
+  assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy
+                              | repair_intake_pending;
 
   // Ready of the idle requester ports is not needed
   logic unused_req_ready;
   assign unused_req_ready = ^{fabric_req_ready[REQ_ACL], fabric_req_ready[REQ_STATS],
-                              fabric_req_ready[REQ_INJECT], fabric_req_ready[REQ_REPAIR],
-                              fabric_req_ready[REQ_SCRUB]};
+                              fabric_req_ready[REQ_INJECT], fabric_req_ready[REQ_SCRUB]};
 
   // FABRIC
   uaru_fabric u_fabric (
@@ -269,6 +278,13 @@ module uaru_top
     .route_fabric_done     (route_fabric_done),
     .route_fabric_rsp      (route_fabric_rsp),
     .route_fabric_ecc      (route_fabric_ecc),
+    .hostlp_fabric_ecc       (hostlp_fabric_ecc),
+    .repair_fabric_req_valid (repair_fabric_req_valid),
+    .repair_fabric_req       (repair_fabric_req),
+    .fabric_repair_req_ready (fabric_req_ready[REQ_REPAIR]),
+    .fabric_req_perf         (fabric_req_perf),
+    .fabric_req_rsp          (fabric_req_rsp),
+    .repair_intake_pending   (repair_intake_pending),
     .route_nexthop_out_s40 (route_nexthop_out_s40)
   );
 

@@ -1,0 +1,97 @@
+// Assertions for the long-prefix table and its repair requester.
+/* verilator lint_off SYNCASYNCNET */
+module uaru_long_prefix_sva
+  import uaru_pkg::*;
+  import uaru_trie_pkg::*;
+(
+    // A checker watches only some fields of the records it is given
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic         clk,
+    input logic         rst_n,
+    input lookup_key_t  intake_lp_key_s4,
+    input slot_t        slot_s6,
+    input maint_done_t  golden_lp_done,
+    input maint_done_t  array_lp_done,
+    input ecc_event_t   array_maint_ecc,
+    input ecc_event_t   repair_lookup_ecc,
+    input logic         repair_fabric_req_valid,
+    input maint_req_t   repair_fabric_req,
+    input logic         fabric_repair_req_ready,
+    input logic         repair_intake_pending,
+    input logic         lp_result_valid_s37,
+    input table_match_t lp_result_match_s37
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned Delay = StageRouteResult - StageIntakeOut;
+  localparam int unsigned WarmW = $clog2(Delay + 1);
+
+  logic [WarmW-1:0] warm;
+  logic             sent [Delay];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= '0;
+    else if (warm != WarmW'(Delay)) warm <= warm + WarmW'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    sent[0] <= intake_lp_key_s4.slot.valid && intake_lp_key_s4.slot.key
+        && intake_lp_key_s4.route_enable && (intake_lp_key_s4.family == FAMILY_IPV6);
+    for (int i = 1; i < Delay; i++) sent[i] <= sent[i-1];
+  end
+
+  // MAINTENANCE
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(golden_lp_done.valid && array_lp_done.valid));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(array_maint_ecc.valid && repair_lookup_ecc.valid));
+
+  // REPAIR REQUESTS
+  assert property (@(posedge clk) disable iff (!rst_n)
+    repair_fabric_req_valid && !fabric_repair_req_ready
+      |=> repair_fabric_req_valid && $stable(
+      repair_fabric_req
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    repair_fabric_req_valid |-> repair_intake_pending);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    repair_fabric_req_valid |-> repair_fabric_req.requester == REQ_REPAIR
+      && !repair_fabric_req.raw && !repair_fabric_req.commit
+      && (repair_fabric_req.write ? repair_fabric_req.mem == MEM_LP_ARRAY
+                                  : repair_fabric_req.mem == MEM_LP_GOLDEN)
+      && repair_fabric_req.addr < MaintAddrW'(LongPrefixEntries));
+
+  // A read is answered before the write is posted
+  assert property (@(posedge clk) disable iff (!rst_n)
+    repair_fabric_req_valid && fabric_repair_req_ready && !repair_fabric_req.write
+      |=> !repair_fabric_req_valid);
+
+  // MATCH
+  assert property (@(posedge clk) disable iff (!rst_n)
+    warm == WarmW'(Delay) |-> lp_result_valid_s37 == sent[Delay-1]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lp_result_valid_s37 && lp_result_match_s37.hit
+      |-> lp_result_match_s37.length > 8'd64 && lp_result_match_s37.length < 8'd128);
+
+endmodule
+
+bind uaru_long_prefix uaru_long_prefix_sva u_uaru_long_prefix_sva (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .intake_lp_key_s4       (intake_lp_key_s4),
+    .slot_s6                (slot_s6),
+    .golden_lp_done         (golden_lp_done),
+    .array_lp_done          (array_lp_done),
+    .array_maint_ecc        (array_maint_ecc),
+    .repair_lookup_ecc      (repair_lookup_ecc),
+    .repair_fabric_req_valid(repair_fabric_req_valid),
+    .repair_fabric_req      (repair_fabric_req),
+    .fabric_repair_req_ready(fabric_repair_req_ready),
+    .repair_intake_pending  (repair_intake_pending),
+    .lp_result_valid_s37    (lp_result_valid_s37),
+    .lp_result_match_s37    (lp_result_match_s37)
+);
