@@ -290,7 +290,11 @@ def test_frame_and_table_checks():
     assert model.decide(ecmp_group(1, 0, 4097))[0] == ST_BAD_COMMAND
     assert model.decide(ecmp_member(2048, 1))[0] == ST_BAD_COMMAND
     assert model.decide(mem_read(14, 2047))[0] == ST_OK
-    assert model.decide(mem_read(15, 0))[0] == ST_BAD_COMMAND
+    assert model.decide(mem_read(15, 63))[0] == ST_OK
+    assert model.decide(mem_read(15, 64))[0] == ST_BAD_COMMAND
+    assert model.decide(mem_read(24, 15))[0] == ST_OK
+    assert model.decide(mem_read(24, 16))[0] == ST_BAD_COMMAND
+    assert model.decide(mem_read(25, 0))[0] == ST_BAD_COMMAND
     assert model.decide(mem_read(0, 512))[0] == ST_BAD_COMMAND
     for opcode in (OP_ACL_RULE, OP_COUNTER_READ, OP_MEM_INJECT):
         assert model.decide(unbuilt(opcode))[0] == ST_UNSUPPORTED

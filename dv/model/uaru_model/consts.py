@@ -111,7 +111,10 @@ MEM_ROUTE_RESULT = 11
 MEM_NEXT_HOP = 12
 MEM_ECMP_GROUP = 13
 MEM_ECMP_MEMBER = 14
-NUM_BUILT_MEMS = 15
+MEM_HOST_SLOT0 = 15
+MEM_LP_GOLDEN = 23
+MEM_LP_ARRAY = 24
+NUM_BUILT_MEMS = 25
 
 TRIE_ROOT_BITS = 243
 TRIE_NODE_BITS = 224
@@ -119,6 +122,8 @@ RESULT_WORD_BITS = 72
 NEXT_HOP_BITS = 32
 ECMP_GROUP_BITS = 32
 ECMP_MEMBER_BITS = 16
+HOST_SLOT_BITS = 156
+LONG_PREFIX_BITS = 163
 
 MAX_SLOT_COUNT = 4096
 NUM_VRF = 256
@@ -132,6 +137,8 @@ SIZES = {
         "next_hop": 65536,
         "ecmp_group": 4096,
         "ecmp_member": 65536,
+        "host_buckets": 12288,
+        "long_prefix": 128,
     },
     "small": {
         "trie": [512, 256, 256, 512, 256, 256, 256, 256, 256, 256, 256],
@@ -139,6 +146,8 @@ SIZES = {
         "next_hop": 1024,
         "ecmp_group": 128,
         "ecmp_member": 2048,
+        "host_buckets": 64,
+        "long_prefix": 16,
     },
 }
 
@@ -148,6 +157,10 @@ def mem_depth(size, mem):
     table = SIZES[size]
     if 0 <= mem <= 10:
         return table["trie"][mem]
+    if MEM_HOST_SLOT0 <= mem < MEM_LP_GOLDEN:
+        return table["host_buckets"]
+    if mem in (MEM_LP_GOLDEN, MEM_LP_ARRAY):
+        return table["long_prefix"]
     return {
         MEM_ROUTE_RESULT: table["result"],
         MEM_NEXT_HOP: table["next_hop"],
@@ -162,6 +175,10 @@ def mem_data_bits(mem):
         return TRIE_ROOT_BITS
     if 1 <= mem <= 10:
         return TRIE_NODE_BITS
+    if MEM_HOST_SLOT0 <= mem < MEM_LP_GOLDEN:
+        return HOST_SLOT_BITS
+    if mem in (MEM_LP_GOLDEN, MEM_LP_ARRAY):
+        return LONG_PREFIX_BITS
     return {
         MEM_ROUTE_RESULT: RESULT_WORD_BITS,
         MEM_NEXT_HOP: NEXT_HOP_BITS,
