@@ -1,0 +1,80 @@
+// Route lookup with the real maintenance arbiter, for the host and long-prefix tests.
+module tb_hostlp
+  import uaru_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  lookup_key_t intake_route_key_s4,
+    input  init_bus_t   fabric_ram_init,
+    input  logic        tb_fabric_req_valid,
+    input  maint_req_t  tb_fabric_req,
+    output logic        fabric_tb_req_ready,
+    output maint_perf_t fabric_req_perf,
+    output maint_rsp_t  fabric_req_rsp,
+    output logic        fabric_intake_queue_busy,
+    output logic        repair_fabric_req_valid,
+    output maint_req_t  repair_fabric_req,
+    output logic        fabric_repair_req_ready,
+    output logic        repair_intake_pending,
+    output ecc_event_t  route_fabric_ecc        [NumTrieLevel+1],
+    output ecc_event_t  hostlp_fabric_ecc       [HostLpEccPorts],
+    output route_out_t  route_nexthop_out_s40
+);
+
+  logic        [NumRequester-1:0] req_fabric_valid;
+  maint_req_t                     req_fabric_req         [NumRequester];
+  logic        [NumRequester-1:0] fabric_req_ready;
+  maint_head_t                    fabric_ram_head;
+  maint_done_t                    route_fabric_done;
+  maint_rsp_t                     route_fabric_rsp;
+  logic        [  BubbleSeqW-1:0] fabric_req_retired_seq;
+
+  always_comb begin
+    req_fabric_valid = '0;
+    for (int i = 0; i < NumRequester; i++) req_fabric_req[i] = '0;
+    req_fabric_valid[REQ_ROUTE]  = tb_fabric_req_valid;
+    req_fabric_req[REQ_ROUTE]    = tb_fabric_req;
+    req_fabric_valid[REQ_REPAIR] = repair_fabric_req_valid;
+    req_fabric_req[REQ_REPAIR]   = repair_fabric_req;
+  end
+
+  assign fabric_tb_req_ready = fabric_req_ready[REQ_ROUTE];
+  assign fabric_repair_req_ready = fabric_req_ready[REQ_REPAIR];
+
+  uaru_maint_arbiter u_arbiter (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .req_fabric_valid         (req_fabric_valid),
+      .req_fabric_req           (req_fabric_req),
+      .fabric_req_ready         (fabric_req_ready),
+      .fabric_req_perf          (fabric_req_perf),
+      .fabric_req_rsp           (fabric_req_rsp),
+      .fabric_req_retired_seq   (fabric_req_retired_seq),
+      .fabric_intake_queue_busy (fabric_intake_queue_busy),
+      .fabric_ram_head          (fabric_ram_head),
+      .ram_fabric_done          (route_fabric_done),
+      .ram_fabric_rsp           (route_fabric_rsp),
+      .intake_fabric_slot_s1    ('0),
+      .output_fabric_slot_retire(route_nexthop_out_s40.slot)
+  );
+
+  uaru_route_lookup u_route_lookup (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .intake_route_key_s4    (intake_route_key_s4),
+      .fabric_ram_head        (fabric_ram_head),
+      .fabric_ram_init        (fabric_ram_init),
+      .route_fabric_done      (route_fabric_done),
+      .route_fabric_rsp       (route_fabric_rsp),
+      .route_fabric_ecc       (route_fabric_ecc),
+      .hostlp_fabric_ecc      (hostlp_fabric_ecc),
+      .repair_fabric_req_valid(repair_fabric_req_valid),
+      .repair_fabric_req      (repair_fabric_req),
+      .fabric_repair_req_ready(fabric_req_ready[REQ_REPAIR]),
+      .fabric_req_perf        (fabric_req_perf),
+      .fabric_req_rsp         (fabric_req_rsp),
+      .repair_intake_pending  (repair_intake_pending),
+      .route_nexthop_out_s40  (route_nexthop_out_s40)
+  );
+
+endmodule
