@@ -217,9 +217,32 @@ The result of a key is decided as follows.
    the next hop, giving ``FORWARD``.
 
 A key reads only the words its lookup needs: its root word, the trie node words along its path, the
-result word when a trie route matched, and the group, member slot and next-hop words of its route. A
-key with no route, a bypassed key and a key that already met an uncorrectable error read no next-hop
-memory. Error counts follow from these reads.
+8 host slots of its two buckets, every long-prefix entry when it is an IPv6 key, the result word when
+the trie decides its route, and the group, member slot and next-hop words of its route. A key with no
+route, a bypassed key and a key that already met an uncorrectable error read no next-hop memory.
+Error counts follow from these reads, and the long-prefix entries count as the Long-prefix table
+section says.
+
+These reads give ``LOOKUP_ERROR`` when they are uncorrectable:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Gives LOOKUP_ERROR
+   * - Root word, trie node word
+     - Always
+   * - Host slot of either bucket
+     - Always, also when another slot holds the key's host route
+   * - Long-prefix entry (any entry, any VRF)
+     - Only to an IPv6 key without a host-table hit
+   * - Route result word
+     - Only when read, that is when the trie decides the route (no host or long-prefix hit and no
+       error above)
+   * - ECMP group, member slot, next hop
+     - Always
+
+A corrected read never changes a result.
 
 ``flow_hash`` and ``tag`` are valid in every result. ``match_len`` is valid with ``FORWARD`` and with
 ``NO_ROUTE`` from an empty group, and is 0 with every other status. ``NO_ROUTE`` from an empty group
@@ -536,10 +559,25 @@ Zero data has zero check bits, so an all-zero codeword is a valid empty word.
      - 64K
      - 16
      - next-hop index
+   * - 15 to 22
+     - Host table slots (way w, slot s at id 15 + 4w + s)
+     - 12K
+     - 156
+     - ``host_slot_t``, address bucket
+   * - 23
+     - Long-prefix golden copy
+     - 128
+     - 163
+     - ``lp_entry_t``
+   * - 24
+     - Long-prefix compare array (flops)
+     - 128
+     - 163
+     - ``lp_entry_t``
 
-Ids 15 to 43 are reserved for the host table, the long-prefix table, the ACL and the counters, which
-are not built yet. The trie word formats are given in the architecture note. A test may read them
-with MEM_READ but should compare lookups against a model of the route set, not against the words.
+Ids 25 to 43 are reserved for the ACL and the counters, which are not built yet. The trie word
+formats are given in the architecture note. A test may read them with MEM_READ but should compare
+lookups against a model of the route set, not against the words.
 
 Registers
 ---------
@@ -740,6 +778,15 @@ The bucket of way w is ``(h_w * HostBuckets) >> 32``. h_0 is zlib's CRC-32 and h
 IPv4 address in the last 4 bytes after 12 zero bytes. A key looks up both buckets of its VRF,
 family and destination address, and a hit in any of the 8 slots is its host route.
 
+Every key with route lookup enabled reads the 8 slots at stage 10, whatever its family. A slot
+matches when it is valid and its family, VRF and address equal the key's (an IPv4 key's address
+bits 127:32 are ignored). If more than one slot matches, which happens for a moment while a route
+is moved between its buckets, the lowest memory id wins. A host hit gives source 4 (host) and
+``match_len`` 32 for IPv4 or 128 for IPv6. An uncorrectable slot in either bucket gives
+``LOOKUP_ERROR``, even when another slot holds the route, because the broken slot may hold it too.
+Each slot read with an error raises one event on its own memory id, with the bucket as address.
+
+Maintenance accesses to the slot banks are performed at stage 10 like any other table memory.
 Long-prefix table
 -----------------
 
@@ -750,8 +797,54 @@ Every IPv6 key is compared with every entry, and the longest matching entry of t
 
 The entries are kept in flops (``MEM_LP_ARRAY``), because every entry is needed in every cycle,
 and a golden copy of each is kept in SECDED SRAM (``MEM_LP_GOLDEN``). This is the one table that
-is not held in SECDED SRAM alone.
+is not held in SECDED SRAM alone. Each entry of the array carries its own SECDED check bits over
+the 163 data bits, encoded like every other table word.
 
+Lookup
+~~~~~~
+
+Every IPv6 key with route lookup enabled is compared at stage 6. An entry matches when it is
+valid, its VRF equals the key's, its length is 65 to 127, and ``(dst_addr & mask) == prefix``,
+where mask has the top ``length`` bits set. An entry with any other length never matches. The
+longest match wins, and among equal lengths the lowest entry. A long-prefix hit gives source 3 and
+``match_len`` equal to the entry's length, and it ranks below a host hit and above the trie.
+
+Every entry is checked and corrected before the compare, so a single-bit error changes no result.
+An uncorrectable entry, whatever its VRF, gives ``LOOKUP_ERROR`` to every IPv6 key without a host
+hit that is compared while the entry is broken. A key with a host hit keeps its host route.
+
+Errors and repair
+~~~~~~~~~~~~~~~~~
+
+Each IPv6 key compared while one or more entries hold an error raises one event on error port 9
+(memory id 24, source key lookup), for the lowest entry with an error, with the entry as address
+and the entry's syndrome. Entries whose repair gave up (below) are left out of this choice. The
+event is counted and logged like any other.
+
+The first such event starts a repair of that entry at once: an ordered read of its golden word,
+then an ordered write of the array entry with the golden data and fresh check bits. The unit
+requests maintenance bubbles until both are posted, so the repair gets a bubble even at full key
+rate. One entry is repaired at a time, and errors seen during a repair are logged only.
+
+- A repair write is performed without changing the entry if the entry holds no error any more
+  when its bubble arrives (it was rewritten in the meantime), so a repair never undoes a newer
+  write.
+- If the golden word is uncorrectable, its read is logged as a command access (source 1) on port
+  8, nothing is written, and the entry is neither reported nor repaired again until the array
+  entry or its golden word is written. Its uncorrectable state keeps giving ``LOOKUP_ERROR``.
+- The repair uses requester 5 of the maintenance queue. Its accesses carry no commit and are not
+  reported to the host. A key numbered below the repair write's bubble sees the broken entry, and
+  every later key sees the golden data.
+
+Maintenance
+~~~~~~~~~~~
+
+Maintenance accesses to both copies are performed at stage 6 when a bubble passes, like every
+table memory. MEM_READ of the array returns the stored entry and its check bits, with the
+syndrome, and a read that meets an error raises an event with source command access. MEM_WRITE
+of the array with ``encode`` clear stores the given check bits, so a test can plant an error in an
+entry. The update engine writes the golden copy and then the array, and the array write is the
+visible one.
 ACL
 ---
 
@@ -813,10 +906,6 @@ Behaviour of the units not built yet
 
 These outcomes are fixed now, so that the units built later and their tests follow them.
 
-- Long-prefix table. Every compare entry carries SECDED over the whole entry. A single-bit error is
-  corrected before the compare, so the result is unchanged, and it is logged. An uncorrectable entry
-  gives LOOKUP_ERROR to an IPv6 key without a host-table hit. Either error makes the block reload the
-  entry from its golden copy with an ordered write at once.
 - ACL per family. PROFILE holds an ACL enable and table for each family. A key whose selected ACL root
   names the other family gets LOOKUP_ERROR.
 - Host table. If a ROUTE_ADD aborts with ECC_ERROR after one or more cuckoo moves, the old slot of the
