@@ -43,6 +43,15 @@ module uaru_table_writer
   localparam logic [MaintCheckW-1:0] NextHopCheckMask = AllCheck >> (MaintCheckW - NextHopCheckW);
   localparam logic [MaintCheckW-1:0] GroupCheckMask = AllCheck >> (MaintCheckW - GroupCheckW);
   localparam logic [MaintCheckW-1:0] MemberCheckMask = AllCheck >> (MaintCheckW - MemberCheckW);
+  localparam logic [MaintDataW-1:0] HostDataMask = AllData >> (MaintDataW - HostSlotW);
+  localparam logic [MaintDataW-1:0] LongPrefixDataMask = AllData >> (MaintDataW - LongPrefixW);
+  localparam logic [MaintCheckW-1:0] HostCheckMask = AllCheck >> (MaintCheckW - ecc_check_bits(
+      HostSlotW
+  ));
+  localparam logic [MaintCheckW-1:0] LongPrefixCheckMask =
+      AllCheck >> (MaintCheckW - ecc_check_bits(
+      LongPrefixW
+  ));
 
   typedef enum logic [2:0] {
     WRITER_IDLE,
@@ -159,6 +168,15 @@ module uaru_table_writer
       MEM_ECMP_MEMBER: begin
         data_mask_next  = MemberDataMask;
         check_mask_next = MemberCheckMask;
+      end
+      MEM_HOST_SLOT0, MEM_HOST_SLOT1, MEM_HOST_SLOT2, MEM_HOST_SLOT3, MEM_HOST_SLOT4,
+      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7: begin
+        data_mask_next  = HostDataMask;
+        check_mask_next = HostCheckMask;
+      end
+      MEM_LP_GOLDEN, MEM_LP_ARRAY: begin
+        data_mask_next  = LongPrefixDataMask;
+        check_mask_next = LongPrefixCheckMask;
       end
       default: begin
         data_mask_next  = '0;
