@@ -77,18 +77,28 @@ module uaru_long_prefix_repair
 
   assign seen_s7 = array_repair_valid_s7 ? (array_repair_err_s7 & ~blocked) : '0;
 
+  // Lowest set bit by a prefix OR of log depth, then AND-OR selects
+  localparam int unsigned Levels = LongPrefixIdxW;
+
+  logic [Entries-1:0] seen_or_s7[Levels+1];
+  logic [Entries-1:0] first_s7;
+
   always_comb begin
-    found_s7          = 1'b0;
+    seen_or_s7[0] = seen_s7;
+    for (int level = 0; level < Levels; level++) begin
+      seen_or_s7[level+1] = seen_or_s7[level] | (seen_or_s7[level] << (1 << level));
+    end
+    first_s7 = seen_s7 & ~(seen_or_s7[Levels] << 1);
+  end
+
+  always_comb begin
+    found_s7          = |seen_s7;
     found_index_s7    = '0;
-    found_uncorr_s7   = 1'b0;
+    found_uncorr_s7   = |(first_s7 & array_repair_uncorr_s7);
     found_syndrome_s7 = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (seen_s7[e]) begin
-        found_s7          = 1'b1;
-        found_index_s7    = LongPrefixIdxW'(e);
-        found_uncorr_s7   = array_repair_uncorr_s7[e];
-        found_syndrome_s7 = array_repair_syndrome_s7[e];
-      end
+    for (int e = 0; e < Entries; e++) begin
+      found_index_s7    = found_index_s7 | (first_s7[e] ? LongPrefixIdxW'(e) : '0);
+      found_syndrome_s7 = found_syndrome_s7 | (first_s7[e] ? array_repair_syndrome_s7[e] : '0);
     end
   end
 
