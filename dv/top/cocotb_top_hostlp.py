@@ -5,6 +5,8 @@ the specification describes them (zlib CRC-32 and CRC-32C bucket hashes, longest
 the VRF). It reads the slot and entry words that the MEM_WRITE commands left in its view.
 """
 
+from collections import Counter
+
 import cocotb
 
 from builder import KeyMaker, Route, TableLoader, random_next_hop, random_prefix
@@ -245,8 +247,16 @@ async def hostlp_lookups(dut):
     env.set_result_backpressure(ready_random(env.rng, 0.8))
     env.send_keys([make_key() for _ in range(3000)])
     await env.drain()
-    env.log.info("result counts %s", env.sb.result_counts)
+    sources = source_counts(env)
+    env.log.info("result counts %s, sources %s", env.sb.result_counts, dict(sources))
+    assert sources[SRC_HOST] > 300, "too few host routes decided"
+    assert sources[SRC_LONG_PREFIX] > 300, "too few long-prefix routes decided"
+    assert sources[SRC_TRIE] > 100, "too few trie routes decided"
     env.finish()
+
+
+def source_counts(env):
+    return Counter(record.result.source for record in env.sb.records if record.checked and record.result)
 
 
 def _ecmp(index):

@@ -589,7 +589,7 @@ async def lookups_match_model(dut):
     rng = random.Random(5150)
     bench = await start(dut, rng)
     tables = Tables(rng)
-    hosts = 200 if SIZE == "small" else 400
+    hosts = 320 if SIZE == "small" else 400
     await load_tables(bench, tables, hosts, ENTRIES)
     await run_keys(bench, tables, 4000 if SIZE == "small" else 2500)
     await bench.drain()

@@ -38,6 +38,25 @@ module tb_hostlp
     req_fabric_req[REQ_REPAIR]   = repair_fabric_req;
   end
 
+  // The arbiter's taps count stages from its own stage 1, so the key slot
+  // stands in for it and the retire tap is that slot StageRetire - 1 cycles on.
+  slot_t retire_slot_q[StageRetire];
+
+  assign retire_slot_q[1] = intake_route_key_s4.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 2; s < StageRetire; s++) retire_slot_q[s] <= '0;
+    end else begin
+      for (int s = 2; s < StageRetire; s++) retire_slot_q[s] <= retire_slot_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retire_slot_q[0] <= '0;
+    else retire_slot_q[0] <= retire_slot_q[StageRetire-1];
+  end
+
   assign fabric_tb_req_ready = fabric_req_ready[REQ_ROUTE];
   assign fabric_repair_req_ready = fabric_req_ready[REQ_REPAIR];
 
@@ -54,8 +73,8 @@ module tb_hostlp
       .fabric_ram_head          (fabric_ram_head),
       .ram_fabric_done          (route_fabric_done),
       .ram_fabric_rsp           (route_fabric_rsp),
-      .intake_fabric_slot_s1    ('0),
-      .output_fabric_slot_retire(route_nexthop_out_s40.slot)
+      .intake_fabric_slot_s1    (intake_route_key_s4.slot),
+      .output_fabric_slot_retire(retire_slot_q[0])
   );
 
   uaru_route_lookup u_route_lookup (
