@@ -220,7 +220,7 @@ the default route result and bit 242 marks it valid. The root of a VRF and famil
 - Each level finds its longest internal match and carries the best match so far. The result memory is
   read once, after level 11.
 - IPv4 /1 to /31 use levels 1 to 6, and IPv6 /1 to /64 use levels 1 to 11. IPv4 /32 and IPv6 /128
-  belong to the host table, and IPv6 /65 to /127 to the long-prefix table, both not built yet.
+  belong to the host table, and IPv6 /65 to /127 to the long-prefix table.
 
 Route updates
 -------------
@@ -365,18 +365,71 @@ hop. Every error is counted and logged with its memory id, address and syndrome,
 that reads an uncorrectable word aborts before its commit and never writes the failed data back under
 a fresh codeword.
 
+Host and long-prefix tables
+---------------------------
+
+Both tables run beside the trie from stage 4 and hand a match record (``table_match_t``: error,
+hit, length, route result) to the route result stage at 37. Source select there takes the host
+hit, then the long-prefix hit, then the trie's best match or the /0 route. The route result word is
+read only when the trie decides, so a host or long-prefix hit never reads it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Host table (``uaru_host_table``)
+     - Long-prefix table (``uaru_long_prefix``)
+   * - 4 to 7
+     - ``uaru_host_hash``: CRC-32 and CRC-32C as XOR trees in two halves, combine, multiply-shift
+     - Key delayed to stage 6
+   * - 6
+     -
+     - Every entry corrected and compared, golden copy and array perform maintenance
+   * - 7 to 11 (7 to 9 small)
+     -
+     - Per-entry match, length and result registered, then a select tree of two levels per stage
+   * - 8
+     -
+     - Error event and repair start for the lowest entry with an error
+   * - 10 to 12
+     - 8 slot banks read with both buckets, corrected
+     -
+   * - 13
+     - 8 slot compares registered, lowest matching bank selected
+     -
+   * - to 37
+     - ``uaru_match_delay``
+     - ``uaru_match_delay``
+
+The long-prefix array (``uaru_long_prefix_array``) is 128 entries of 163 data bits and 9 check bits
+in flops, about 22,000 flops at full size. Each entry has its own decoder, so the correction, the
+mask by length and the compare of all entries take one cycle at stage 6. Lengths are 65 to 127, so
+the upper 64 address bits are a plain compare and the length mask only covers the lower half. The
+corrected words also drive the maintenance read port, which takes the entry from the flops one
+cycle after the access, because no write can reach the array in that cycle.
+
+Repair (``uaru_long_prefix_repair``) is a small requester of its own (``REQ_REPAIR``). It reads the
+golden word and writes the array with the corrected golden data through the ordered queue, and it
+keeps ``repair_intake_pending`` up until both are posted, which the top level ORs into the intake's
+maintenance request. A repair write is dropped at the array if the entry no longer holds an error,
+so it cannot overwrite a newer write. An entry whose golden word is uncorrectable is blocked from
+reports and repairs until either copy is written, so one bad pair does not request bubbles forever.
+
+A known limit of this scheme:
+
+- The repair copies the golden word. If a command has written the golden copy of an entry and its
+  array write is still waiting, and the old array word breaks in that window, the repair reads the
+  new golden word. Should the repair write be performed before the command's array write, keys see
+  the new entry a few bubbles before the command's commit point. It takes an error in the one entry
+  that is being rewritten.
+
 Rules for the units not built yet
 ---------------------------------
 
-The host table, the long-prefix table, the ACL, the counters and the scrubber are not built yet. These
-rules were settled while the plan was reviewed, and the units must follow them.
+The ACL, the counters and the scrubber are not built yet, and the host table is filled only by
+MEM_WRITE until the update engine handles host routes. These rules were settled while the plan was
+reviewed, and the units must follow them.
 
-- Long-prefix compare array. The array stays in flops, because a parallel compare needs every entry
-  in every cycle. Each entry carries SECDED check bits rather than parity. Every compare uses the
-  corrected entry, so a single flipped bit changes no result. A double-bit error gives LOOKUP_ERROR
-  to an IPv6 key without a host-table hit. Either kind of error requests a repair bubble at once,
-  which reloads the entry from its golden copy in SECDED SRAM and logs the event, so a repair does
-  not wait for the scrubber's walk or for an idle intake cycle.
 - ACL per family. A profile has an ACL enable and a table number for each family, so a dual-stack
   ingress class has an IPv4 and an IPv6 ACL. A key whose selected table root names the other family
   completes with LOOKUP_ERROR, which the host can avoid by programming the profile consistently.
