@@ -831,7 +831,8 @@ rate. One entry is repaired at a time, and errors seen during a repair are logge
   write.
 - If the golden word is uncorrectable, its read is logged as a command access (source 1) on port
   8, nothing is written, and the entry is neither reported nor repaired again until the array
-  entry or its golden word is written. Its uncorrectable state keeps giving ``LOOKUP_ERROR``.
+  entry or its golden word is written, or the block is reset. Its uncorrectable state keeps giving
+  ``LOOKUP_ERROR``.
 - The repair uses requester 5 of the maintenance queue. Its accesses carry no commit and are not
   reported to the host. A key numbered below the repair write's bubble sees the broken entry, and
   every later key sees the golden data.

@@ -34,7 +34,7 @@ from trie_model import (
 ROUTE_LATENCY = 36  # stage 40 output for a key presented at stage 4
 NUM_ROUTE_MEM = 12
 ECC_SRC_LOOKUP = 0
-INIT_WORDS = 512
+INIT_WORDS = 12288  # every host bucket; the trie words used sit below 512
 
 
 # ---------------------------------------------------------------------------
@@ -282,7 +282,7 @@ async def start(dut, rng):
     for _ in range(3):
         await FallingEdge(dut.clk)
 
-    # Zero the first words of every memory, as the init engine does
+    # Zero the words every key reads, as the init engine does
     bench.init_addr = 0
     await bench.step("idle")
     for addr in range(INIT_WORDS):
