@@ -204,8 +204,9 @@ The result of a key is decided as follows.
 
 1. ``route_enable`` clear in the key's profile gives ``BYPASS`` with source none and zero next-hop
    fields.
-2. An uncorrectable memory error on any table read in the key's path gives ``LOOKUP_ERROR`` with
-   source none and zero next-hop fields. A key never leaves with a wrong next hop.
+2. An uncorrectable memory error on a table read in the key's path gives ``LOOKUP_ERROR`` with
+   source none and zero next-hop fields, as the table of reads below lists. A key never leaves with
+   a wrong next hop.
 3. Otherwise the longest prefix of the key's VRF and family that covers ``dst_addr`` is the route.
    Precedence is host table, then long-prefix table, then the trie, then the /0 route, and among trie
    routes the longest wins. No route gives ``NO_ROUTE`` with source none and zero next-hop fields.
@@ -787,6 +788,7 @@ is moved between its buckets, the lowest memory id wins. A host hit gives source
 Each slot read with an error raises one event on its own memory id, with the bucket as address.
 
 Maintenance accesses to the slot banks are performed at stage 10 like any other table memory.
+
 Long-prefix table
 -----------------
 
@@ -827,15 +829,16 @@ requests maintenance bubbles until both are posted, so the repair gets a bubble 
 rate. One entry is repaired at a time, and errors seen during a repair are logged only.
 
 - A repair write is performed without changing the entry if the entry holds no error any more
-  when its bubble arrives (it was rewritten in the meantime), so a repair never undoes a newer
-  write.
+  when its bubble arrives, because it was rewritten in the meantime.
 - If the golden word is uncorrectable, its read is logged as a command access (source 1) on port
   8, nothing is written, and the entry is neither reported nor repaired again until the array
   entry or its golden word is written, or the block is reset. Its uncorrectable state keeps giving
   ``LOOKUP_ERROR``.
 - The repair uses requester 5 of the maintenance queue. Its accesses carry no commit and are not
   reported to the host. A key numbered below the repair write's bubble sees the broken entry, and
-  every later key sees the golden data.
+  every later key sees the golden data. If a command has already rewritten the golden word and its
+  array write is still waiting, the golden data is the command's new entry, which keys then see
+  ahead of the command's commit point (architecture note, section Host and long-prefix tables).
 
 Maintenance
 ~~~~~~~~~~~
@@ -846,6 +849,7 @@ syndrome, and a read that meets an error raises an event with source command acc
 of the array with ``encode`` clear stores the given check bits, so a test can plant an error in an
 entry. The update engine writes the golden copy and then the array, and the array write is the
 visible one.
+
 ACL
 ---
 
