@@ -141,13 +141,20 @@ module uaru_long_prefix_array
   assign write_check = (head_req.raw && !init_write_s6) ? head_req.wcheck[CheckW-1:0]
       : write_check_encoded;
 
+  // Each entry is a register of its own, so synthesis never sees a memory
   for (genvar e = 0; e < Entries; e++) begin : g_entry
+    logic [LongPrefixW-1:0] data_q;
+    logic [     CheckW-1:0] check_q;
+
     always_ff @(posedge clk) begin
       if (array_entry_write && (array_entry_write_index == LongPrefixIdxW'(e))) begin
-        entry_data[e]  <= write_data;
-        entry_check[e] <= write_check;
+        data_q  <= write_data;
+        check_q <= write_check;
       end
     end
+
+    assign entry_data[e]  = data_q;
+    assign entry_check[e] = check_q;
   end
 
   // ---------------------------------------------------------------------------
