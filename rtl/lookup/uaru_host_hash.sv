@@ -1,4 +1,4 @@
-// Host table bucket indexes of one key: CRC-32 and CRC-32C, each scaled by multiply-shift.
+// Host table bucket indexes of both ways, from CRC-32 and CRC-32C of the key.
 module uaru_host_hash
   import uaru_pkg::*;
 (
@@ -7,25 +7,25 @@ module uaru_host_hash
     input  logic                      key_hash_valid_h0,
     input  family_e                   key_hash_family_h0,
     input  logic    [       VrfW-1:0] key_hash_vrf_h0,
-    input  logic    [      AddrW-1:0] key_hash_addr_h0,
+    input  logic    [      AddrW-1:0] key_hash_addr_h0,     // IPv4 in bits 31:0, upper bits ignored
     output logic                      hash_key_valid_h3,
     output logic    [HostBucketW-1:0] hash_key_bucket0_h3,
     output logic    [HostBucketW-1:0] hash_key_bucket1_h3
 );
 
   // ---------------------------------------------------------------------------
-  // MESSAGE AND CODES
+  // MESSAGE FORMAT
   // ---------------------------------------------------------------------------
-  localparam int unsigned MsgBytes = 2 + AddrW / 8;  // 18
+  localparam int unsigned NumWay = HostWays;
+  localparam int unsigned MsgBytes = 2 + AddrW / 8;  // family, VRF, address
   localparam int unsigned MsgW = 8 * MsgBytes;
   localparam int unsigned NumPart = 2;
-  localparam int unsigned PartW = MsgW / NumPart;
-  localparam int unsigned ProductW = HashW + HostBucketW + 1;
-  localparam logic [HashW-1:0] PolyCrc32 = 32'hEDB8_8320;
-  localparam logic [HashW-1:0] PolyCrc32c = 32'h82F6_3B78;
-  localparam logic [HostBucketW:0] BucketCount = (HostBucketW + 1)'(HostBuckets);
+  localparam int unsigned PartW = (MsgW + NumPart - 1) / NumPart;
+  localparam int unsigned ProductW = HashW + HostBucketW;
+  localparam logic [NumWay-1:0][HashW-1:0] Poly = {32'h82F6_3B78, 32'hEDB8_8320};  // way 1, way 0
 
-  // Reflected CRC with zero start and no final inversion, linear in the message
+  // Reflected CRC with zero start value and no final inversion, linear in the
+  // message bits
   function automatic logic [HashW-1:0] crc_linear(input logic [MsgW-1:0] msg,
                                                   input logic [HashW-1:0] poly);
     logic [HashW-1:0] crc;
@@ -39,7 +39,7 @@ module uaru_host_hash
     return crc;
   endfunction
 
-  // What the all-ones start and the final inversion add for an 18-byte message
+  // Term added by the all-ones start value and the final inversion
   function automatic logic [HashW-1:0] crc_offset(input logic [HashW-1:0] poly);
     logic [HashW-1:0] crc;
     crc = '1;
@@ -62,90 +62,97 @@ module uaru_host_hash
     return rows;
   endfunction
 
-  localparam logic [HashW-1:0][MsgW-1:0] Rows0 = crc_rows(PolyCrc32);
-  localparam logic [HashW-1:0][MsgW-1:0] Rows1 = crc_rows(PolyCrc32c);
-  localparam logic [HashW-1:0] Offset0 = crc_offset(PolyCrc32);
-  localparam logic [HashW-1:0] Offset1 = crc_offset(PolyCrc32c);
+  function automatic logic [MsgW-1:0] part_mask(input int unsigned part);
+    logic [MsgW-1:0] mask;
+    for (int i = 0; i < MsgW; i++) begin
+      mask[i] = (i / PartW) == part;
+    end
+    return mask;
+  endfunction
 
   // ---------------------------------------------------------------------------
-  // H0: PARTIAL PARITIES
+  // STAGE H0: PARTIAL HASHES
   // ---------------------------------------------------------------------------
   logic [MsgW-1:0] message_h0;
-  logic [HashW-1:0] partial0_h0[NumPart];
-  logic [HashW-1:0] partial1_h0[NumPart];
-  logic [HashW-1:0] partial0_h1[NumPart];
-  logic [HashW-1:0] partial1_h1[NumPart];
+  logic [HashW-1:0] partial_h1[NumWay][NumPart];
   logic valid_h1;
+  logic valid_h2;
 
-  assign message_h0 = {7'd0, key_hash_family_h0, key_hash_vrf_h0, key_hash_addr_h0};
-
-  for (genvar part = 0; part < NumPart; part++) begin : g_part
-    for (genvar hash_bit = 0; hash_bit < HashW; hash_bit++) begin : g_bit
-      localparam logic [MsgW-1:0] Row0 = Rows0[hash_bit] & (MsgW'({PartW{1'b1}}) << (part * PartW));
-      localparam logic [MsgW-1:0] Row1 = Rows1[hash_bit] & (MsgW'({PartW{1'b1}}) << (part * PartW));
-      assign partial0_h0[part][hash_bit] = ^(message_h0 & Row0);
-      assign partial1_h0[part][hash_bit] = ^(message_h0 & Row1);
+  always_comb begin
+    message_h0 = {7'd0, key_hash_family_h0, key_hash_vrf_h0, key_hash_addr_h0};
+    if (key_hash_family_h0 == FAMILY_IPV4) begin
+      message_h0[AddrW-1:Ipv4W] = '0;
     end
+  end
 
-    always_ff @(posedge clk) begin
-      if (key_hash_valid_h0) begin
-        partial0_h1[part] <= partial0_h0[part];
-        partial1_h1[part] <= partial1_h0[part];
+  for (genvar way = 0; way < NumWay; way++) begin : g_way
+    localparam logic [HashW-1:0][MsgW-1:0] Rows = crc_rows(Poly[way]);
+
+    for (genvar part = 0; part < NumPart; part++) begin : g_part
+      localparam logic [MsgW-1:0] Mask = part_mask(part);
+      logic [HashW-1:0] partial_h0;
+
+      for (genvar hash_bit = 0; hash_bit < HashW; hash_bit++) begin : g_bit
+        localparam logic [MsgW-1:0] Row = Rows[hash_bit] & Mask;
+        assign partial_h0[hash_bit] = ^(message_h0 & Row);
+      end
+
+      always_ff @(posedge clk) begin
+        if (key_hash_valid_h0) partial_h1[way][part] <= partial_h0;
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_h1          <= 1'b0;
+      valid_h2          <= 1'b0;
+      hash_key_valid_h3 <= 1'b0;
+    end else begin
+      if (key_hash_valid_h0 || valid_h1) valid_h1 <= key_hash_valid_h0;
+      if (valid_h1 || valid_h2) valid_h2 <= valid_h1;
+      if (valid_h2 || hash_key_valid_h3) hash_key_valid_h3 <= valid_h2;
+    end
+  end
+
   // ---------------------------------------------------------------------------
-  // H1: COMBINE
+  // STAGE H1: COMBINE
   // ---------------------------------------------------------------------------
-  logic [HashW-1:0] crc0_h1;
-  logic [HashW-1:0] crc1_h1;
-  logic [HashW-1:0] crc0_h2;
-  logic [HashW-1:0] crc1_h2;
-  logic valid_h2;
+  localparam logic [NumWay-1:0][HashW-1:0] Offset = {crc_offset(Poly[1]), crc_offset(Poly[0])};
+
+  logic [HashW-1:0] hash_h1[NumWay];
+  logic [HashW-1:0] hash_h2[NumWay];
 
   always_comb begin
-    crc0_h1 = Offset0;
-    crc1_h1 = Offset1;
-    for (int part = 0; part < NumPart; part++) begin
-      crc0_h1 ^= partial0_h1[part];
-      crc1_h1 ^= partial1_h1[part];
+    for (int way = 0; way < NumWay; way++) begin
+      hash_h1[way] = Offset[way];
+      for (int part = 0; part < NumPart; part++) begin
+        hash_h1[way] ^= partial_h1[way][part];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_h1) begin
-      crc0_h2 <= crc0_h1;
-      crc1_h2 <= crc1_h1;
-    end
+    if (valid_h1) hash_h2 <= hash_h1;
   end
 
   // ---------------------------------------------------------------------------
-  // H2: MULTIPLY-SHIFT
+  // STAGE H2: MULTIPLY-SHIFT
   // ---------------------------------------------------------------------------
-  logic [ProductW-1:0] product0_h2;
-  logic [ProductW-1:0] product1_h2;
+  // The bucket count is a constant, so the product is a short sum of shifted
+  // copies of the hash.
+  logic [ProductW-1:0] product_h2[NumWay];
 
-  assign product0_h2 = ProductW'(crc0_h2) * ProductW'(BucketCount);
-  assign product1_h2 = ProductW'(crc1_h2) * ProductW'(BucketCount);
+  always_comb begin
+    for (int way = 0; way < NumWay; way++) begin
+      product_h2[way] = ProductW'(hash_h2[way]) * ProductW'(HostBuckets);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_h2) begin
-      hash_key_bucket0_h3 <= HostBucketW'(product0_h2 >> HashW);
-      hash_key_bucket1_h3 <= HostBucketW'(product1_h2 >> HashW);
-    end
-  end
-
-  // VALID PIPE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_h1 <= 1'b0;
-      valid_h2 <= 1'b0;
-      hash_key_valid_h3 <= 1'b0;
-    end else if (key_hash_valid_h0 || valid_h1 || valid_h2 || hash_key_valid_h3) begin
-      valid_h1 <= key_hash_valid_h0;
-      valid_h2 <= valid_h1;
-      hash_key_valid_h3 <= valid_h2;
+      hash_key_bucket0_h3 <= product_h2[0][ProductW-1:HashW];
+      hash_key_bucket1_h3 <= product_h2[1][ProductW-1:HashW];
     end
   end
 

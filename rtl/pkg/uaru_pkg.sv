@@ -1006,6 +1006,16 @@ package uaru_pkg;
     return mem_id_e'(MemIdW'(32'(MEM_ACL_LANE0) + lane));
   endfunction
 
+  // One bit per memory id with words
+  function automatic logic [2**MemIdW-1:0] built_mem_mask();
+    logic [2**MemIdW-1:0] mask;
+    mask = '0;
+    for (int unsigned id = 0; id < 2 ** MemIdW; id++) begin
+      mask[id] = mem_depth(mem_id_e'(id)) != 0;
+    end
+    return mask;
+  endfunction
+
   function automatic logic mem_is_counter(input mem_id_e mem);
     return (mem == MEM_RULE_COUNTER) || (mem == MEM_NH_COUNTER);
   endfunction

@@ -34,15 +34,6 @@ module uaru_scrub
   localparam int unsigned NumMemId = 2 ** MemIdW;
   localparam int unsigned WaitW = 16;
 
-  function automatic logic [63:0] built_mem_mask();
-    logic [63:0] mask;
-    mask = '0;
-    for (int unsigned id = 0; id < NumMemId; id++) begin
-      mask[id] = mem_depth(mem_id_e'(id)) != 0;
-    end
-    return mask;
-  endfunction
-
   function automatic int unsigned first_mem();
     for (int unsigned id = 0; id < NumMemId; id++) begin
       if (MemMask[id]) return id;

@@ -110,6 +110,10 @@ module uaru_top
   logic        [BeatCountW-1:0] stats_host_beats;
   logic                         stats_cpl_read_valid;
   logic        [MaintDataW-1:0] stats_cpl_read_data;
+  ecc_event_t  hostlp_fabric_ecc    [HostLpEccPorts];
+  logic        repair_fabric_req_valid;
+  maint_req_t  repair_fabric_req;
+  logic        repair_intake_pending;
 
   // PIPELINE
   slot_t       intake_fabric_slot_s1;
@@ -202,6 +206,8 @@ module uaru_top
     req_fabric_req[REQ_ACL]     = acl_fabric_req;
     req_fabric_valid[REQ_STATS] = stats_fabric_req_valid;
     req_fabric_req[REQ_STATS]   = stats_fabric_req;
+    req_fabric_valid[REQ_REPAIR] = repair_fabric_req_valid;
+    req_fabric_req[REQ_REPAIR]   = repair_fabric_req;
   end
 
   // MEMORY COLLECTION
@@ -229,6 +235,9 @@ module uaru_top
     end
     for (int unsigned index = 0; index < StatsEccPorts; index++) begin
       ram_fabric_ecc[EccBaseStats+index] = stats_fabric_ecc[index];
+    end
+    for (int unsigned index = 0; index < HostLpEccPorts; index++) begin
+      ram_fabric_ecc[EccBaseHostLp+index] = hostlp_fabric_ecc[index];
     end
   end
 
@@ -260,11 +269,9 @@ module uaru_top
     exe_cpl_read_data[EXE_INJECT] = '0;
   end
 
-  assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy;
+  assign maint_intake_pending = host_intake_pending | update_intake_pending | fabric_intake_queue_busy
+                              | repair_intake_pending;
 
-  // Ready of the idle requester ports is not needed
-  logic unused_req_ready;
-  assign unused_req_ready = ^{fabric_req_ready[REQ_REPAIR]};
 
   // FABRIC
   uaru_fabric u_fabric (
@@ -364,6 +371,13 @@ module uaru_top
     .route_fabric_done     (route_fabric_done),
     .route_fabric_rsp      (route_fabric_rsp),
     .route_fabric_ecc      (route_fabric_ecc),
+    .hostlp_fabric_ecc       (hostlp_fabric_ecc),
+    .repair_fabric_req_valid (repair_fabric_req_valid),
+    .repair_fabric_req       (repair_fabric_req),
+    .fabric_repair_req_ready (fabric_req_ready[REQ_REPAIR]),
+    .fabric_req_perf         (fabric_req_perf),
+    .fabric_req_rsp          (fabric_req_rsp),
+    .repair_intake_pending   (repair_intake_pending),
     .route_nexthop_out_s40 (route_nexthop_out_s40)
   );
 
@@ -527,19 +541,14 @@ module uaru_top
   );
 
   // SCRUBBER AND ERROR INJECTION
-  // Only the trie, route result, next-hop and ECMP memories are built in this
-  // top, so the scrubber walks those ids alone.
-  localparam logic [63:0] ScrubMemories = 64'h0000_0000_0000_7FFF;
-
   // Every requester port that can post, other than the scrubber's own
   logic req_scrub_other_valid;
 
   assign req_scrub_other_valid = host_fabric_req_valid | route_fabric_req_valid |
-      acl_fabric_req_valid | stats_fabric_req_valid | inject_fabric_req_valid;
+      acl_fabric_req_valid | stats_fabric_req_valid | inject_fabric_req_valid |
+      repair_fabric_req_valid;
 
-  uaru_scrub #(
-    .MemMask(ScrubMemories)
-  ) u_scrub (
+  uaru_scrub u_scrub (
     .clk                      (clk),
     .rst_n                    (rst_sync_n),
     .csr_scrub_enable         (csr_scrub_enable),
