@@ -16,8 +16,9 @@ from packing import ECC_EVENT, INIT_BUS, MAINT_DONE, MAINT_HEAD, MAINT_REQ, MAIN
 
 ROWS = 128  # AclRows of the small build
 MEM_ACL_LANE0 = 34
-LATENCY = 10  # harness input at stage 30 to the stage 40 register
-EVENT_DELAY = 2
+HARNESS_DELAY = 1  # the harness registers the request from stage 30 to 31
+LATENCY = 9 + HARNESS_DELAY  # stage 31 to the stage 40 register
+EVENT_DELAY = 2 + HARNESS_DELAY
 FULL = (1 << 16) - 1
 
 
@@ -168,7 +169,7 @@ class Bench:
         seq = done["seq"]
         assert seq in self.bubble_cycle, f"cycle {cycle}: done by unknown bubble {seq}"
         order = self.bubble_cycle[seq]
-        assert cycle - 1 == order, f"cycle {cycle}: performed by the bubble of cycle {order}"
+        assert cycle - 1 - HARNESS_DELAY == order, f"cycle {cycle}: performed by the bubble of cycle {order}"
         assert done["key_num"] == self.sent[order][0]["key_num"]
         self.min_seq = seq
         if op["write"]:

@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from packing import (ECC_EVENT, INIT_BUS, MAINT_DONE, MAINT_HEAD, MAINT_PERF,  # noqa: E402
-                     MAINT_REQ, MAINT_RSP, MEM_BARRIER, SLOT, seq_ge)
+                     MAINT_REQ, MAINT_RSP, MEM_BARRIER, REQ_SCRUB, SLOT, seq_ge)
 from unit_build import REPO, filelist, package, run_unit  # noqa: E402
 
 NUM_REQUESTER = 7
@@ -130,7 +130,9 @@ class OrderBench:
         head = MAINT_HEAD.unpack(int(dut.fabric_ram_head.value))
         assert head["valid"] == int(waiting > 0), (self.cycle, "head valid", waiting)
         assert head["min_seq"] == self.min_seq, (self.cycle, head["min_seq"], self.min_seq)
-        assert int(dut.fabric_intake_queue_busy.value) == int(waiting > 0), self.cycle
+        # a waiting scrub access asks the intake for no bubble
+        needs_bubble = any(request["requester"] != REQ_SCRUB for request in self.posted[self.performed:])
+        assert int(dut.fabric_intake_queue_busy.value) == int(needs_bubble), self.cycle
         performed = None
         if waiting and self.in_flight is None:
             expected = self.posted[self.performed]
