@@ -454,7 +454,7 @@ Completions
    * - 39:32
      - ``status``
      - 0 OK, 1 EXISTS, 2 NOT_FOUND, 3 OUT_OF_MEMORY, 4 TABLE_FULL, 5 BAD_COMMAND, 6 ECC_ERROR,
-       7 UNSUPPORTED
+       7 UNSUPPORTED (no command of this release returns it)
    * - 95:64
      - ``commit_point``
      - See ordering
@@ -580,8 +580,34 @@ Zero data has zero check bits, so an all-zero codeword is a valid empty word.
      - 163
      - ``lp_entry_t``
 
-Ids 25 to 43 are reserved for the ACL and the counters, which are not built yet. The trie word
-formats are given in the architecture note. A test may read them with MEM_READ but should compare
+   * - 25
+     - ACL roots, address {table, version}
+     - 128
+     - 91
+     - ``acl_root_t``
+   * - 26 to 33
+     - ACL cut levels 2 to 9
+     - 4K
+     - 64
+     - ``acl_internal_t`` or ``acl_leaf_t``
+   * - 34 to 41
+     - ACL rule lanes 0 to 7, address row
+     - 2K
+     - 512
+     - two ``acl_rule4_t`` or one ``acl_rule6_t``
+   * - 42
+     - Rule counters (1R1W)
+     - 16K
+     - 128
+     - ``counter_word_t``
+   * - 43
+     - Next-hop counters (1R1W)
+     - 64K
+     - 128
+     - ``counter_word_t``
+
+Id 44 names the ACL version bits for ACL_SWITCH and holds no words, so MEM_READ, MEM_WRITE and
+MEM_INJECT of it complete BAD_COMMAND. The trie word formats are given in the architecture note. A test may read them with MEM_READ but should compare
 lookups against a model of the route set, not against the words.
 
 Registers
@@ -629,7 +655,12 @@ Registers
      - MOVE_LIMIT
      - RW
      - 8
-     - [3:0] cuckoo move limit (for the host table, not built yet)
+     - [3:0] cuckoo move limit of a host-table insert
+   * - 0x01C
+     - BUCKET_BUDGET
+     - RW
+     - 64
+     - [7:0] bucket reads allowed to one host-table insert, its own two buckets included
    * - 0x020
      - IRQ_STATUS
      - W1C
@@ -722,11 +753,31 @@ Registers
      -
      - Free words of allocator i (0 to 9 trie levels 2 to 11, 10 route results), delete reserve
        excluded
+   * - 0x0B0
+     - HOST_ROUTES
+     - RO
+     - 0
+     - Routes held in the host table
+   * - 0x0B4
+     - LONG_PREFIX_ROUTES
+     - RO
+     - 0
+     - Long-prefix entries in use
+   * - 0x0B8, 0x0BC
+     - ACL_VERSION_LO, ACL_VERSION_HI
+     - RO
+     - 0
+     - Active version bit of ACL tables 0 to 31 and 32 to 63
    * - 0x0C0
      - SCRUB_PASSES
      - RO
      - 0
      - Completed scrub passes
+   * - 0x0C4
+     - CUCKOO_MOVES
+     - RO
+     - 0
+     - Host-table entries moved by inserts since reset
    * - 0x100 + 4c
      - PROFILE[c]
      - RW
@@ -755,10 +806,10 @@ read-only register is ignored and returns OKAY. Byte strobes are honoured.
      - Route lookup on (reset value 1)
    * - 10, 16:11
      - ``acl4_enable``, ``acl4_table``
-     - ACL for IPv4 keys (the ACL is not built yet)
+     - ACL for IPv4 keys
    * - 17, 23:18
      - ``acl6_enable``, ``acl6_table``
-     - ACL for IPv6 keys (the ACL is not built yet)
+     - ACL for IPv6 keys
    * - 31:24
      - ``port_class``
      - Port class for ACL rules
@@ -1333,11 +1384,3 @@ undoes a newer write, and it never needs to be retried.
 The completion has status OK, data 0 and one beat. BAD_COMMAND, with nothing changed, is returned for
 a memory id with no depth, an address at or above the memory's depth, a ``bit_a`` above W + r, or
 with ``two_bits`` set a ``bit_b`` above W + r or equal to ``bit_a``.
-
-Behaviour of the units not built yet
-------------------------------------
-
-These outcomes are fixed now, so that the units built later and their tests follow them.
-
-- ACL per family. PROFILE holds an ACL enable and table for each family. A key whose selected ACL root
-  names the other family gets LOOKUP_ERROR.
