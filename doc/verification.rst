@@ -145,6 +145,55 @@ Tests
        exact counts and log entries, a double-bit result word (LOOKUP_ERROR, an aborted ROUTE_MOD and
        a repair), IPv6 routes /1 to /64 changed at full key rate, reset with CSR writes in flight,
        key ``tready`` independent of the inputs within a cycle, and MEM_READ syndromes
+   * - ``test_top_usecases::test_uc1_line_rate``
+     - full
+     - Use case 1 in full. 20,000 mixed IPv4 and IPv6 keys over 1,000 routes of every kind (/0, trie,
+       /32, /128, /65 to /127), 300 ACL rules in an IPv4 and an IPv6 table and 100 ECMP groups, random
+       result backpressure, every status and source seen. One key per clock with no command pending,
+       at least 7 in every 8 with commands running, exact L
+   * - ``test_top_usecases::test_usecase[uc2_route_changes]``
+     - small
+     - Use case 2 with every route kind: 200 changes (trie with /0, node-emptying deletes and covering
+       inserts, 20 host routes sharing two bucket pairs, long-prefix routes) under traffic and
+       completion backpressure, by commit point. Mean update time against 1,600 clocks, cuckoo moves
+       seen, TABLE_FULL by pigeonhole, slot contents read back
+   * - ``test_top_usecases::test_usecase[uc4_ecmp_rebalance]``
+     - small
+     - Use case 4. Weights 16/16/16/16 to 24/8/16/16 and then a member removed under traffic; a flow
+       whose slot kept its member never moves, checked per flow with zlib CRC-32
+   * - ``test_top_usecases::test_usecase[uc6_counters]``
+     - small
+     - Use case 6. One rule hit in every clock, counter reads with and without clear during traffic,
+       and the final totals of every rule and next-hop counter touched
+   * - ``test_top_acl::test_acl[uc3_acl_replace]``
+     - full
+     - Use case 3. A 300-rule table swapped for a rebuilt one under traffic, the old tree overwritten
+       after the completion, a third version built in the freed space and switched in
+   * - ``test_top_acl::test_acl[dr15_acl_families]``
+     - small
+     - DR-15. One class with an IPv4 and an IPv6 table, crossed tables, an invalid root, an IPv6-only ACL
+   * - ``test_top_faults::test_faults[...]``
+     - small
+     - Use case 5 on the trie, result, next-hop and ECMP memories: single-bit injects corrected, logged
+       once and scrubbed; double-bit injects giving LOOKUP_ERROR and aborting route commands; injects
+       during a route-change burst; the scrubber at line rate (DR-07), with the timer, and a reset in
+       mid-scrub and mid-inject
+   * - ``test_top_unit_faults::test_unit_fault[...]``
+     - small
+     - Use case 5 on the host table, the long-prefix table (DR-14), the ACL node and lane banks and the
+       counters (DR-10, DR-12); a cuckoo abort (DR-17); exhaustion of the trie, the host table and the
+       long-prefix table; reset with every table loaded and an access in the first cycle after reset
+   * - ``test_top_hostlp::test_hostlp[...]``
+     - small
+     - Host and long-prefix lookups planted with MEM_WRITE, and a long-prefix repair under traffic
+
+Every new unit also has its own testbench against a Python model written from the specification:
+``dv/unit/hostlp`` (host and long-prefix lookup and repair), ``dv/unit/cuckoo`` (the host and
+long-prefix update engines against a cuckoo model, fill to failure, move limit, bucket budget,
+abort between moves), ``dv/unit/aclwalk`` (walker, version switch and ACL command checks),
+``dv/unit/aclleaf`` (rule compares, ties, every slot mask, lane errors), ``dv/unit/stats`` (same
+index every cycle, reads, clears, flips, poisoned words) and ``dv/unit/scrub`` (walk, rate, drop rule,
+timer, inject positions).
 
 The review cases are:
 
@@ -240,13 +289,9 @@ pytest item, and the simulator log is kept in ``build/top_small/runs`` or ``buil
 Not yet covered
 ---------------
 
-These checks of the requirements have no test yet, mostly because the blocks are not built:
-
-- ACL classification and the atomic ACL replace (use case 3).
-- The host table, the long-prefix table and cuckoo moves, including a chain at its move limit.
-- The ECMP rebalance rule of use case 4. Slot selection is checked, but no test shows that a weight
-  change moves only the flows whose member changed.
-- Counters, back-to-back hits on one counter and clear-on-read (use case 6).
-- The scrubber, MEM_INJECT, and scrubbing of corrected errors.
 - The coverage target. No line, branch or cover-point report is produced yet. The formal proofs are
   described in the formal note and the mutants in the mutation note.
+- A fill of the full-size host table with 64K routes on the RTL. The search is checked at full size
+  in the model only (``dv/model/tests/test_route_tables.py``).
+- The clear of a moved entry's old slot after an abort in the moves (DR-17) cannot be reached from the
+  ports, so only ``dv/unit/cuckoo`` covers it.
