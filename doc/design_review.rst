@@ -5,7 +5,8 @@ Before any RTL was written, the plan of Uaru-LPM was reviewed by reviewers who h
 who saw only the requirements and the plan. Each reviewer hunted one kind of failure across the whole
 plan (ordinary operation, limits and errors, budgets) and reported only faults that a concrete case
 shows. DR-01 to DR-12 are the findings of the design review of the plan, and a second round on the
-fixed plan added DR-13 to DR-17. DR-18 came from a review of the RTL. This note keeps the result.
+fixed plan added DR-13 to DR-17. DR-18 to DR-20 came from reviews of the RTL, and DR-21 to DR-24
+from building the host table, the ACL and the scrubber. This note keeps the result.
 The fixes are those of the specification (the interface specification and the architecture note),
 and the last column names the test that covers each one, or says plainly that there is none.
 
@@ -197,9 +198,59 @@ Findings
        completion carries the commit bubble's key number and waits for that bubble to retire.
      - ``review[dr03_cpl_backpressure]`` and the route-change test of ``test_top_traffic``, which
        check every key against the reported commit points.
+   * - DR-19
+     - Found in the review of the RTL. In a full bank a delete takes the order-j reserve and frees a
+       block of order j or larger. With the reserve refilled only by a freed block of the same
+       order, the next delete that needs order j waits for good.
+     - Hang
+     - A missing reserve is refilled from the free pool, splitting a larger block, ahead of any
+       request.
+     - ``dv/unit/alloc`` ``deletes_at_exhaustion`` (60 deletes at exhaustion, 24 refills by a split,
+       worst 20 cycles from request to response), and the allocator proof of ``make formal`` at 64
+       words, which includes the refill steps.
+   * - DR-20
+     - Measured by ``make synth``. The perform decision compared the head's ``min_seq`` with the slot
+       in the access cycle and drove the enables of up to 193 macro tiles, -6,149 ps at the slow
+       corner.
+     - Requirement missed (clock)
+     - Each memory decides from the slot one stage before its access stage and drives the macro
+       controls from registers, and each unit has its own registered copy of the head.
+     - The ordering proof (``formal/arbiter``) and every top-level test. ``make synth`` shows the
+       perform registers at +1,436.8 ps; the clock is still missed on the unbuffered tile nets (see
+       the README).
+   * - DR-21
+     - Found while building the scrubber. A scrub access waiting in the queue counted as pending
+       maintenance, so the intake inserted phase-7 bubbles for it and took key slots.
+     - Requirement missed
+     - The arbiter counts the scrub accesses in its head and queue, and the intake sees the queue as
+       busy only while it holds something else.
+     - ``faults[faults_scrub_line_rate]``, and the queue-busy check of ``dv/unit/fabric``.
+   * - DR-22
+     - Found while building the long-prefix engine. A delete that writes the compare array first and
+       the golden copy second lets a repair reload between the two writes bring the deleted route
+       back for good.
+     - Data corruption
+     - Every long-prefix command writes the golden copy first and the array last, and the array write
+       is the commit. The remaining early-visibility case is in the README.
+     - ``dv/unit/cuckoo`` ``test_long_prefix`` checks the write order of every command.
+   * - DR-23
+     - Found while building the leaf matcher. A double-bit word in a lane that holds none of the
+       key's slots would give the key LOOKUP_ERROR, and an uncorrectable lane word could produce a
+       false match.
+     - Requirement missed
+     - A key reads only the lanes of its leaf's slots, and an error in a lane it reads clears the hit.
+     - ``dv/unit/aclleaf`` ``test_lane_errors`` and the bound checker of the leaf matcher.
+   * - DR-24
+     - Found while building the route-update dispatch. A new route command was taken while the trie
+       engine still pushed detached blocks into the reclaim queue, so two engines posted at once.
+     - Data corruption
+     - The dispatch takes a command only once the trie control is idle.
+     - The route engine's bound checker (one engine at a time) in ``dv/unit/update`` and
+       ``dv/unit/cuckoo``.
 
 Results
 -------
 
 The covered-by column names tests, not results. On the RTL of this release every test named above
-passes in ``make test``. A test that fails is listed in the known issues of the README.
+passes in ``make test``. The proofs named were run on the units before they were merged and have
+not been repeated on the merged RTL. A test that fails is listed in the known issues of the README.

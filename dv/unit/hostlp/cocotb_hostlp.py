@@ -53,9 +53,10 @@ ENTRIES = SIZES[SIZE]["long_prefix"]
 SMALL_TRIE_DEPTHS = {1: 512, 2: 256, 3: 256, 4: 512, 5: 256, 6: 256, 7: 256, 8: 256, 9: 256, 10: 256, 11: 256}
 SMALL_RESULT_DEPTH = 512
 
-ROUTE_LATENCY = 36  # stage 40 for a key at stage 4
-HOST_EVENT_DELAY = 8  # bank read at stage 10, event at stage 12
-LP_EVENT_DELAY = 4  # compare at stage 6, event at stage 8
+TB_DELAY = 3  # the testbench drives keys at stage 1
+ROUTE_LATENCY = 36 + TB_DELAY  # stage 40 for a key at stage 4
+HOST_EVENT_DELAY = 8 + TB_DELAY  # bank read at stage 10, event at stage 12
+LP_EVENT_DELAY = 4 + TB_DELAY  # compare at stage 6, event at stage 8
 REQ_ROUTE = 1
 REQ_REPAIR = 5
 SRC_LONG_PREFIX = 3
@@ -168,7 +169,7 @@ class Bench:
             record = dict(key)
             self.key_num += 1
         record["slot"] = slot
-        dut.intake_route_key_s4.value = LOOKUP_KEY.pack(record)
+        dut.intake_route_key_s1.value = LOOKUP_KEY.pack(record)
         init = {"active": 0, "addr": self.rng.getrandbits(24)}
         if self.init_addr is not None:
             init = {"active": 1, "addr": self.init_addr}
@@ -526,7 +527,7 @@ async def start(dut, rng):
     routes, bases, images = make_trie(rng)
     bench = Bench(dut, rng, routes, images)
     dut.rst_n.value = 0
-    dut.intake_route_key_s4.value = 0
+    dut.intake_route_key_s1.value = 0
     dut.fabric_ram_init.value = 0
     dut.tb_fabric_req_valid.value = 0
     dut.tb_fabric_req.value = 0

@@ -1,10 +1,12 @@
 // Route lookup with the real maintenance arbiter, for the host and long-prefix tests.
+// The testbench drives the key at stage 1, and three registers bring it to stage 4,
+// so the banks see the slot before their access stage as in the top level.
 module tb_hostlp
   import uaru_pkg::*;
 (
     input  logic        clk,
     input  logic        rst_n,
-    input  lookup_key_t intake_route_key_s4,
+    input  lookup_key_t intake_route_key_s1,
     input  init_bus_t   fabric_ram_init,
     input  logic        tb_fabric_req_valid,
     input  maint_req_t  tb_fabric_req,
@@ -38,11 +40,26 @@ module tb_hostlp
     req_fabric_req[REQ_REPAIR]   = repair_fabric_req;
   end
 
-  // The arbiter's taps count stages from its own stage 1, so the key slot
-  // stands in for it and the retire tap is that slot StageRetire - 1 cycles on.
+  // STAGE 1 TO 4
+  lookup_key_t key_q[1:StageIntakeOut];
+  lookup_key_t intake_route_key_s4;
+
+  assign key_q[1] = intake_route_key_s1;
+  assign intake_route_key_s4 = key_q[StageIntakeOut];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 2; s <= StageIntakeOut; s++) key_q[s] <= '0;
+    end else begin
+      for (int s = 2; s <= StageIntakeOut; s++) key_q[s] <= key_q[s-1];
+    end
+  end
+
+  // The arbiter's taps count stages from stage 1, and the retire tap is that slot
+  // StageRetire - 1 cycles on.
   slot_t retire_slot_q[StageRetire];
 
-  assign retire_slot_q[1] = intake_route_key_s4.slot;
+  assign retire_slot_q[1] = intake_route_key_s1.slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,13 +90,14 @@ module tb_hostlp
       .fabric_ram_head          (fabric_ram_head),
       .ram_fabric_done          (route_fabric_done),
       .ram_fabric_rsp           (route_fabric_rsp),
-      .intake_fabric_slot_s1    (intake_route_key_s4.slot),
+      .intake_fabric_slot_s1    (intake_route_key_s1.slot),
       .output_fabric_slot_retire(retire_slot_q[0])
   );
 
   uaru_route_lookup u_route_lookup (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .intake_route_slot_s1   (intake_route_key_s1.slot),
       .intake_route_key_s4    (intake_route_key_s4),
       .fabric_ram_head        (fabric_ram_head),
       .fabric_ram_init        (fabric_ram_init),

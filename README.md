@@ -81,8 +81,58 @@ Documents: `doc/interface.rst` (specification), `doc/architecture.rst` (design),
 
 ## Measured results
 
-RESULTS_TABLE
+All figures below come from the runs of this release unless the row says otherwise.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Keys per clock, no command pending | 1 | 1.0000 (2,800 keys in 2,800 clocks, every route kind and 300 ACL rules) | `make test` (`test_top_usecases::test_uc1_line_rate`) |
+| Keys per clock, commands pending | at least 7 in 8 | 0.8752, never fewer than 7 in any 8 clocks | `make test` (`test_uc1_line_rate`) |
+| Latency L | at most 64, exact | 53 for each of the 11,742 keys whose flight saw no stall, of 20,000 | `make test` (`test_uc1_line_rate`) |
+| Route update time, 200 mixed updates of every route kind | average at most 1,600 clocks | 139.7 clocks average, ROUTE_ADD worst 1,616 (small build) | `make test` (`test_usecase[uc2_route_changes]`) |
+| Route update time, trie workload at full size | average at most 1,600 clocks | 169.4 clocks average | `make test` (`test_top_traffic::test_route_changes`) |
+| Keys per clock with the scrubber on | 1 | 2,999 keys in 2,999 clocks | `make test` (`test_faults[faults_scrub_line_rate]`) |
+| Host table fill, small build | 64K routes at full size without TABLE_FULL | first TABLE_FULL at 499 of 512 slots; 65,536 routes at full size in the model of the search only | `make test` (`dv/unit/cuckoo`, `dv/model/tests/test_route_tables.py`) |
+| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | -6,141.1 ps (594,138 cells, 1,026 macros), on RTL without the host table, long-prefix table, ACL, counters and scrubber | `make synth` |
+| Worst setup slack of single units before placement | 0 ps or more | ACL walker +967 ps (full size), leaf matcher +805 ps and statistics +947 ps (small build), host-table engine +1,230 ps and long-prefix engine +1,512 ps (full size) | flow `synth` with `UARU_UNIT` |
+| Layout of `uaru_result_out`, small build | routed, no DRC, no negative slack | passed, setup +1,116 ps, hold +15 ps at WC (earlier RTL) | `make pnr` |
+
+Timing and layout figures are in `doc/synthesis.rst`, which also says what has not been run.
 
 ## Known issues
 
-KNOWN_ISSUES
+- The 400 MHz clock is missed before placement. The last `make synth` of the full-size build (the
+  third run, and the best at -6,141.1 ps) ran before the host table, long-prefix table, ACL, counters and
+  scrubber were merged; the full design with every unit has not been synthesized. Every remaining
+  violation of that run is one unbuffered cell driving an address, select or enable bit into about
+  192 macro tiles, with at most 0.7 ns of logic in front, which placement buffering should close but
+  no placed run has shown.
+- Paths not timed: the long-prefix compare (correction, length mask and compare of all 128 entries
+  in one cycle at stage 6; its unit synthesis did not finish), the full-size ACL leaf matcher and the
+  full-size counter read mux.
+- `make pnr` has completed only `uaru_result_out`, on earlier RTL; the gate-level reset check has not
+  been repeated.
+- Proofs: the allocator is proved unbounded only at 64 words (`MaxOrder` 3); the 256-word induction
+  was stopped after 5 minutes. The counter forwarding proof is bounded at 24 cycles; its unbounded
+  run was undecided. The Murphi slot model took more than 5 minutes of wall time on a loaded machine.
+- `test_top_hostlp::test_hostlp[test_hostlp_repair]` fails and is marked as an expected failure: its
+  own model subclass and the reference model disagree on when a repaired long-prefix entry matches
+  again. The repair itself is checked by `test_unit_fault[long_prefix_errors]` and `dv/unit/hostlp`.
+- `dv/unit/hostlp` case `long_prefix_errors_repaired` fails (marked as an expected failure in
+  `test_hostlp_small_repair`): it misses a compare-array event at the cycle it expects, after the
+  memories moved their perform decision a stage ahead. The cause is not yet known; the top-level
+  `test_unit_fault[long_prefix_errors]` passes.
+- A long-prefix entry that turns uncorrectable between the golden-copy write and the array write of a
+  route command is repaired from the new golden word, so its keys can see the change a few bubbles
+  before the commit point. The repair handles one entry at a time, and each key reports only the
+  lowest broken entry, so the error counters count keys rather than entries.
+- An entry planted in the long-prefix array with MEM_WRITE is not in the engine's free-entry bitmap,
+  so a later insert may take its index. A leaf row beyond the rule rows, planted with MEM_WRITE,
+  aliases a row in range.
+- The host-table search near full load can take about 2,800 clocks for one insert, because each
+  bucket read costs one bubble. The 64K-route fill at full size has been run in the model only.
+- The clear of the last moved entry's old slot after an abort in the moves (DR-17) cannot be reached
+  from the ports; only `dv/unit/cuckoo` covers it.
+- Mutants M36 and M40 survive and carry the two allowed waivers (see `doc/mutants.rst`).
+- Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
+  them.
+- The coverage target (line, branch and cover-point report) is not built.
