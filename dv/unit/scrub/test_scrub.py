@@ -54,6 +54,8 @@ def inject_payload(mem, addr, bit_a, bit_b=0, two_bits=0):
 # ---------------------------------------------------------------------------
 # EMULATED FABRIC
 # ---------------------------------------------------------------------------
+WATCHDOG_CYCLES = 200_000
+
 class Word:
     """A stored word: its true data, and the stored codeword that may carry errors."""
 
@@ -112,6 +114,8 @@ class Bench:
 
     async def step(self):
         dut = self.dut
+        # Cycle watchdog: two passes of the small build take about 60,000 cycles
+        assert self.cycle < WATCHDOG_CYCLES, f"no progress after {self.cycle} cycles"
         await FallingEdge(dut.clk)
         perf = 0
         rsp = 0
