@@ -62,9 +62,11 @@ or the condition of a statement is changed, never the assigned name.
 The first draw took lines from seven units: common (SRAM and SECDED wrappers, FIFO, synchronizer),
 fabric, front (key intake, CRC, next hop and ECMP, result output), trie, host, update (route engine)
 and alloc (buddy allocator). The reclaim queue was left out because its unit test failed on the
-unmutated RTL at the time of the draw. It passes now, and can join with ``draw.py --add-unit``. The ACL walker and leaf matcher, the statistics unit, the host
-and long-prefix table and the scrubber had no RTL yet, so they have no rows. The top level is only
-wiring and has no unit test of its own.
+unmutated RTL at the time of the draw. It passes now, and can join with ``draw.py --add-unit``. A
+second draw added the host and long-prefix tables (``hostlp``), the ACL walker, executor and leaf
+matcher (``acl``), the statistics unit (``stats``) and the scrubber with MEM_INJECT (``scrub``), one
+control and one datapath row each, and replaced three rows whose lines were gone. The top level is
+only wiring and has no unit test of its own.
 
 Each file has one test, the quickest unit test that drives its logic. The SRAM wrappers use the macro
 build of ``test_sram``, which also keeps the small shapes in flops, so both branches of each wrapper
@@ -165,3 +167,27 @@ The table now holds 30 rows, 15 control and 15 datapath: 29 killed and one prove
 the port's rule (M01). That proof does not cover the cycles in which the port leaves ``rdata``
 undefined, as said above. No row is waived. ``make mutants`` runs every row with
 ``-j 2`` in CI.
+
+Second draw
+~~~~~~~~~~~
+
+Splitting the route control into control and plan modules and rewriting the allocator's block pick
+removed the lines of M21, M22 and M28, so they moved to ``removed.csv``. M12's line moved when the
+sequencer gained its executor ports, and its row now names the line number at which the same
+statement stands. ``draw.py --add-unit`` then drew M35 and M36 (update, datapath) and M37 (alloc,
+datapath) in their place, and M38 to M45 for the four new units (``hostlp``, ``acl``, ``stats``,
+``scrub``), one control and one datapath row each. The table was committed before these rows ran.
+
+- M36 (long-prefix engine) changes the reset value of a register that every probe loads before it
+  reads it. It survives, and its waiver says it is equivalent by reasoning only, because eqy's
+  induction cannot prove a reset-value change.
+- M40 (counter bank) drops the error pattern that a forwarded word carries. It survives because the
+  unit test does not check a counter flip followed within the forwarding window by an increment of
+  the same index. Its waiver says so, and the README lists the gap.
+- M41 (scrubber) first ran into the 15-minute wall-clock limit, because the scrubber unit test had no
+  cycle watchdog. The test now stops after 200,000 cycles without progress, which is a kill.
+- M38 and M42 first ran while the host and long-prefix unit test failed on the unmutated RTL, and
+  were run again after that test was split around its failing case.
+
+The results of every row are in ``dv/mutants/mutants.csv``. M36 and M40 are the two waived rows.
+

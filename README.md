@@ -132,7 +132,9 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   bucket read costs one bubble. The 64K-route fill at full size has been run in the model only.
 - The clear of the last moved entry's old slot after an abort in the moves (DR-17) cannot be reached
   from the ports; only `dv/unit/cuckoo` covers it.
-- Mutants M36 and M40 survive and carry the two allowed waivers (see `doc/mutants.rst`).
+- Mutants M36 and M40 survive and carry the two allowed waivers (see `doc/mutants.rst`). M40 shows a
+  test gap: the statistics unit test does not check a counter flip followed, within the forwarding
+  window, by an increment of the same index.
 - Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
   them.
 - The coverage target (line, branch and cover-point report) is not built.
