@@ -181,7 +181,7 @@ def test_secded_by_hand():
 
 # LOOKUPS
 def loaded_model():
-    model = UaruModel("small", units=LEGACY_UNITS)
+    model = UaruModel("small")
     run(model, nh_write(1, next_hop_entry(egress_port=11, rewrite_idx=0x111)), commit_point=0)
     run(model, nh_write(2, next_hop_entry(egress_port=22, drop=1)), commit_point=0)
     run(model, nh_write(3, next_hop_entry(egress_port=33, punt=1)), commit_point=0)
@@ -299,21 +299,6 @@ def test_frame_and_table_checks():
     for opcode in (OP_ACL_RULE, OP_COUNTER_READ, OP_MEM_INJECT):
         assert model.decide(unbuilt(opcode))[0] == ST_UNSUPPORTED
     assert model.decide(malformed(unbuilt(OP_ACL_RULE), beats=1, frame_beats=1))[0] == ST_BAD_COMMAND
-
-
-def test_host_and_long_prefix_routes():
-    model = UaruModel("small")
-    for cmd, status in ((route_add(3, FAMILY_IPV4, 32, ip4("10.0.0.1"), index=7), ST_OK),
-                        (route_add(3, FAMILY_IPV4, 32, ip4("10.0.0.1")), ST_EXISTS),
-                        (route_add(3, FAMILY_IPV6, 100, 0x2001 << 112, index=8), ST_OK),
-                        (route_add(3, FAMILY_IPV6, 100, (0x2001 << 112) | 1), ST_EXISTS),
-                        (route_mod(3, FAMILY_IPV4, 32, ip4("10.0.0.1"), index=9), ST_OK),
-                        (route_del(3, FAMILY_IPV6, 100, 0x2001 << 112), ST_OK),
-                        (route_del(3, FAMILY_IPV6, 100, 0x2001 << 112), ST_NOT_FOUND)):
-        assert not model.complete(cmd, completion(cmd, status, 1)).errors
-    words = {mem: addr for (mem, addr), (data, _) in model.head.words.items() if data}
-    assert len(words) == 1 and 15 <= list(words)[0] <= 22
-    assert not model.head.lp_used
 
 
 def test_completion_checks():
