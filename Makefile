@@ -41,7 +41,7 @@ test: venv
 # MUTANTS
 # Deliberate one-line faults, each applied to a copy under build/mutants.
 mutants: venv
-	$(PYTHON) dv/mutants/run.py -j 2
+	$(PYTHON) dv/mutants/run.py -j 4
 
 # MURPHI MODELS (outside CI, needs the rumur package)
 model:

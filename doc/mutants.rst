@@ -165,8 +165,8 @@ two survived:
 
 The table now holds 30 rows, 15 control and 15 datapath: 29 killed and one proved equivalent under
 the port's rule (M01). That proof does not cover the cycles in which the port leaves ``rdata``
-undefined, as said above. No row is waived. ``make mutants`` runs every row with
-``-j 2`` in CI.
+undefined, as said above. No row was waived at that point. ``make mutants`` runs every row with
+``-j 4`` in CI.
 
 Second draw
 ~~~~~~~~~~~
