@@ -87,3 +87,72 @@ report_group "Route result macro inputs" {*u_result_ram.u_sram.*/*_in*}
 report_group "Perform decision registers" {*maint_hit_s0*/D}
 report_group "Error log" {*u_error_log.*/D}
 report_group "Buddy allocators" {*g_alloc*/D}
+
+# SLACK BY MEMORY AND BY UNIT
+# The worst setup slack at WC into the macro inputs of each memory, and into the
+# register data pins of each unit instance of the top, one line each. A group
+# with no timed path is written as unconstrained, which means not measured.
+proc group_of { name pattern } {
+  if { [regexp $pattern $name -> group] } {
+    return $group
+  }
+  return $name
+}
+
+proc slack_text { slack } {
+  if { $slack eq "" } {
+    return "unconstrained"
+  }
+  return [format "%.1f ps" $slack]
+}
+
+proc add_slack { array_name group pin } {
+  upvar $array_name worst
+  set slack [get_property $pin slack_max]
+  if { ![string is double -strict $slack] } {
+    set slack ""
+  }
+  if { ![info exists worst($group)] } {
+    set worst($group) $slack
+  } elseif { $slack ne "" && ($worst($group) eq "" || $slack < $worst($group)) } {
+    set worst($group) $slack
+  }
+}
+
+array set memory_slack {}
+array set memory_tiles {}
+foreach cell [get_cells *] {
+  if { ![string match fake* [get_property $cell ref_name]] } {
+    continue
+  }
+  set memory [group_of [get_full_name $cell] {^(.*u_sram)}]
+  incr memory_tiles($memory)
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    add_slack memory_slack $memory $pin
+  }
+}
+
+set out [open $report_file a]
+puts $out "\nMacro inputs by memory, worst setup slack at WC"
+puts $out [format "%-64s %6s %16s" "Memory" "Tiles" "Worst slack"]
+foreach memory [lsort [array names memory_tiles]] {
+  puts $out [format "%-64s %6d %16s" $memory $memory_tiles($memory) \
+    [slack_text $memory_slack($memory)]]
+}
+close $out
+
+array set unit_slack {}
+array set unit_registers {}
+foreach pin [all_registers -data_pins] {
+  set unit [group_of [get_full_name $pin] {^([^./]+)[./]}]
+  incr unit_registers($unit)
+  add_slack unit_slack $unit $pin
+}
+
+set out [open $report_file a]
+puts $out "\nRegister data pins by unit, worst setup slack at WC"
+puts $out [format "%-64s %8s %16s" "Unit" "Pins" "Worst slack"]
+foreach unit [lsort [array names unit_registers]] {
+  puts $out [format "%-64s %8d %16s" $unit $unit_registers($unit) [slack_text $unit_slack($unit)]]
+}
+close $out
