@@ -14,9 +14,9 @@ MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 # Wall-clock limit per mutant run in seconds. A run that hits it fails, so it is set for a machine
 # that also runs the suite, where one unit build can take several minutes.
 MUTANT_TIMEOUT ?= 2400
-PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 dv
+PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 -m "not long" dv
 
-.PHONY: all ci lint elab test coverage mutants venv model formal synth pnr clean
+.PHONY: all ci lint elab test coverage mutants venv model formal synth pnr hostfill clean
 
 all: ci
 
@@ -70,6 +70,11 @@ coverage: venv
 # Deliberate one-line faults, each applied to a copy under build/mutants.
 mutants: venv
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+
+# HOST TABLE FILL (outside CI)
+# Random host routes into the full-size table up to 90 % load, about two hours on one core.
+hostfill: venv
+	$(PYTHON) -m pytest -q -s -m long dv/unit/cuckoo/test_cuckoo.py
 
 # MURPHI MODELS (outside CI, needs the rumur package)
 model:

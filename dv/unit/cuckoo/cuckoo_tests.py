@@ -51,13 +51,14 @@ def slot_mem(way, slot):
 
 # ENVIRONMENT
 class Bench:
-    def __init__(self, dut, seed, **fabric_options):
+    def __init__(self, dut, seed, host_buckets=HOST_BUCKETS, lp_entries=LP_ENTRIES,
+                 **fabric_options):
         self.dut = dut
         self.rng = random.Random(seed)
         self.fabric = Fabric(dut, self.rng, **fabric_options)
         self.engine = Engine(dut, self.fabric)
-        self.host = HostTable(HOST_BUCKETS)
-        self.lp = LongPrefixTable(LP_ENTRIES)
+        self.host = HostTable(host_buckets)
+        self.lp = LongPrefixTable(lp_entries)
         self.move_limit = MOVE_LIMIT_DEFAULT
         self.budget = BUDGET_DEFAULT
         self.moves = 0
@@ -79,7 +80,7 @@ class Bench:
 
     # host table image as stored in the emulated slot memories
     def host_image(self):
-        slots = [[[None] * SLOTS for _ in range(HOST_BUCKETS)] for _ in range(WAYS)]
+        slots = [[[None] * SLOTS for _ in range(self.host.buckets)] for _ in range(WAYS)]
         for way in range(WAYS):
             for slot in range(SLOTS):
                 for bucket, word in self.fabric.memory[slot_mem(way, slot)].items():
@@ -94,7 +95,7 @@ class Bench:
     def check_image(self):
         image = self.host_image()
         for way in range(WAYS):
-            for bucket in range(HOST_BUCKETS):
+            for bucket in range(self.host.buckets):
                 assert image[way][bucket] == self.host.slots[way][bucket], (
                     f"way {way} bucket {bucket}: stored {image[way][bucket]}, "
                     f"model {self.host.slots[way][bucket]}")

@@ -235,13 +235,14 @@ class Fabric:
         self.errors = []
         self.command_index = 0
         self.perform_hook = None
+        self.driven = {}
 
     async def run(self):
         dut = self.dut
-        dut.fabric_route_req_ready.value = 0
-        dut.fabric_req_perf.value = 0
-        dut.fabric_req_rsp.value = 0
-        dut.fabric_req_retired_seq.value = 0
+        for name in ("fabric_route_req_ready", "fabric_req_perf", "fabric_req_rsp",
+                     "fabric_req_retired_seq"):
+            getattr(dut, name).value = 0
+            self.driven[name] = 0
         while True:
             await FallingEdge(dut.clk)
             self.step()
@@ -290,10 +291,17 @@ class Fabric:
                 self.errors.append(f"bad request {req}")
             req["command"] = self.command_index
             self.queue.append(req)
-        dut.fabric_route_req_ready.value = int(ready)
-        dut.fabric_req_perf.value = perf
-        dut.fabric_req_rsp.value = rsp
-        dut.fabric_req_retired_seq.value = self.retired
+        self.drive("fabric_route_req_ready", int(ready))
+        self.drive("fabric_req_perf", perf)
+        self.drive("fabric_req_rsp", rsp)
+        self.drive("fabric_req_retired_seq", self.retired)
+
+    def drive(self, name, value):
+        # A driven input holds its value, so only changes are written. Long fills spend most
+        # of their time in these writes otherwise.
+        if self.driven.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.driven[name] = value
 
     def perform(self, req, seq):
         mem, addr = req["mem"], req["addr"]
@@ -332,7 +340,7 @@ class Engine:
         self.busy_cycles = []
         self.done_cycles = []
 
-    async def reset(self):
+    async def reset(self, ready_limit=2000):
         dut = self.dut
         dut.rst_n.value = 0
         dut.host_route_cmd_valid.value = 0
@@ -341,7 +349,7 @@ class Engine:
         for _ in range(5):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
-        for _ in range(2000):
+        for _ in range(ready_limit):
             await FallingEdge(dut.clk)
             if int(dut.update_fabric_ready.value):
                 break
