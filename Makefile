@@ -72,7 +72,8 @@ mutants: venv
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 # HOST TABLE FILL (outside CI)
-# Random host routes into the full-size table up to 90 % load, about two hours on one core.
+# Host routes into the full-size table at 50 % and 90 % load and from empty to 64K routes, about
+# 7 million clocks and half an hour on a shared machine.
 hostfill: venv
 	$(PYTHON) -m pytest -q -s -m long dv/unit/cuckoo/test_cuckoo.py
 

@@ -221,6 +221,20 @@ Tests
        LONG_PREFIX_ROUTES, CUCKOO_MOVES, ACL_VERSION, error register and PROFILE[0] must read as after
        the first init. A route loaded before the reset deletes with NOT_FOUND, the interrupted insert
        completes OK, and every table is loaded again and checked under traffic
+   * - ``test_top_reset_mid::test_reset_mid_command[...]``
+     - small
+     - Three more resets with every table kind loaded and traffic running, each between a command's
+       last beat and its completion: a host insert whose search needs two or more cuckoo moves, reset
+       once ``CUCKOO_MOVES`` has counted a move and before the last one (the case reads the bucket
+       slots back and picks the route with the model's search); an ACL_SWITCH to a rebuilt IPv4 table
+       loaded into version 1; and a COUNTER_READ with clear of a rule counter that has counted. The
+       first-cycle key, command and CSR read and the register checks are those of
+       ``test_reset_loaded_tables``. Then every word the load wrote (trie root and node, ECMP group and
+       member, long-prefix golden copy and compare entry, ACL root, node and rule lane, host slots)
+       must read as the all-zero codeword, counters read zero, and 300 keys aimed at the old routes
+       and rules, with the ACL profile on again, must get NO_ROUTE with no ACL fields, as the fresh
+       model says. The interrupted insert or switch is sent again, and the tables are loaded again
+       and checked under traffic
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup and repair), ``dv/unit/cuckoo`` (the host and
@@ -319,6 +333,8 @@ that they did:
   and deleted: ``test_top_traffic``, ``test_top_exhaust`` and ``dr01_large_copy``.
 - Reset during a route command and between the beats of a command, inputs offered during reset,
   and every table kind loaded: ``test_top_reset_load``.
+- Reset between two cuckoo moves of a host insert, during an ACL_SWITCH and during a COUNTER_READ
+  with clear: ``test_top_reset_mid``.
 - A counter flipped by MEM_INJECT and hit within five clocks, a poisoned counter read, cleared and
   counted again: ``test_top_counters``.
 
@@ -349,9 +365,11 @@ that does not parse, a failed merge and a failed test all fail ``make coverage``
 Running the tests
 -----------------
 
-``make test`` runs ``build/venv/bin/python -m pytest -n $(JOBS) dv`` with pytest-xdist, one worker
-per core by default (``make test JOBS=3`` for fewer). It collects the model tests, the unit tests
-and every top-level test. One file runs alone with ``build/venv/bin/python -m pytest
+``make test`` runs ``build/venv/bin/python -m pytest -n $(JOBS) -m "not long" dv`` with
+pytest-xdist, one worker per core by default (``make test JOBS=3`` for fewer). It collects the model
+tests, the unit tests and every top-level test except those marked ``long``. The one such test is
+``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host table fill at full size, which
+simulates several million clocks and runs outside CI with ``make hostfill``. One file runs alone with ``build/venv/bin/python -m pytest
 dv/top/test_top_reset.py``, and one review case with ``-k dr10``. A failing cocotb test fails its
 pytest item, and the simulator log is kept in ``build/top_small/runs`` or ``build/top_full/runs``.
 
@@ -367,7 +385,10 @@ Not yet covered
 ---------------
 
 - The formal proofs are described in the formal note and the mutants in the mutation note.
-- A fill of the full-size host table with 64K routes on the RTL. The search is checked at full size
-  in the model only (``dv/model/tests/test_route_tables.py``).
+- The host table at full size is filled only outside CI, by ``make hostfill`` in the unit bench of the
+  route engine with an emulated fabric. One run puts 65,536 random routes into the empty table
+  through the RTL. The insert time at 50 % and 90 % load is taken over the last 1,024 inserts to
+  each point, and the routes before them are placed by the model's own search, because a fill to
+  90 % through the RTL would take several hours.
 - The clear of a moved entry's old slot after an abort in the moves (DR-17) cannot be reached from the
   ports, so only ``dv/unit/cuckoo`` covers it.

@@ -79,6 +79,7 @@ without coverage. Both use one pytest worker per core (`JOBS=n` to change it), a
 | `make coverage` | The suite on coverage builds; line and branch coverage of `rtl` per unit and the plan's cover points, in `build/coverage/report.txt` | yes |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.csv`, each against its test | yes |
 | `make formal` | SymbiYosys proofs of ordering, result path, ready, reclaim queue, allocator and counter forwarding | yes |
+| `make hostfill` | Host table fill at full size in the route engine's testbench: insert time at 50 % and 90 % load, and 65,536 routes into the empty table | no |
 | `make model` | Murphi models of the update protocol (needs the `rumur` package) | no |
 | `make synth` | Full-size synthesis on ASAP7 with a timing report | no |
 | `make pnr` | Unit-by-unit layout of the small build and a gate-level reset check | no |
@@ -99,7 +100,10 @@ All figures below come from the runs of this release unless the row says otherwi
 | Route update time, 200 mixed updates of every route kind | average at most 1,600 clocks | 139.4 clocks average, ROUTE_ADD worst 1,616 (small build) | `make test` (`test_usecase[uc2_route_changes]`) |
 | Route update time, trie workload at full size | average at most 1,600 clocks | 168.2 clocks average | `make test` (`test_top_traffic::test_route_changes`) |
 | Keys per clock with the scrubber on | 1 | 2,999 keys in 2,999 clocks | `make test` (`test_faults[faults_scrub_line_rate]`) |
-| Host table fill, small build | 64K routes at full size without TABLE_FULL | first TABLE_FULL at 499 of 512 slots; 65,536 routes at full size in the model of the search only | `make test` (`dv/unit/cuckoo`, `dv/model/tests/test_route_tables.py`) |
+| Host table fill, small build | none of its own | first TABLE_FULL at 499 of 512 slots | `make test` (`dv/unit/cuckoo`) |
+| Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), no TABLE_FULL, 489 cuckoo moves, 98.0 clocks per insert on average, worst 263 | `make hostfill` (`test_fill_64k`) |
+| Host insert time at 50 % load, full size, last 1,024 inserts to 49,152 routes | use case 2 averages at most 1,600 clocks per update | 99.5 clocks average, worst 167, one move | `make hostfill` (`test_near_full`) |
+| Host insert time at 90 % load, full size, last 1,024 inserts to 88,474 routes | use case 2 averages at most 1,600 clocks per update | 336.7 clocks average, worst 2,407 (49 bucket reads), 691 moves, no TABLE_FULL | `make hostfill` (`test_near_full`) |
 | Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | not measured on this RTL; the last figure, -6,141.1 ps, is from RTL without the registered macro pins and without the host table, long-prefix table, ACL, counters and scrubber | `make synth` |
 | Worst setup slack of single units at full size, before placement | 0 ps or more | next hop +950.0 ps, result FIFO +1,578.0 ps, ACL walker +942.3 ps, ACL leaf matcher +1,074.6 ps, long-prefix table +1,042.2 ps (364,011 cells, first wrapper version) | flow `synth` with `UARU_UNIT` |
 | Layout of `uaru_scrub`, small build | routed, no DRC, no negative slack | passed, setup +1,042.2 ps and hold +13.1 ps at WC, +1,290.7 ps and +18.9 ps at BC | `make pnr PNR_UNITS=uaru_scrub` |
@@ -107,6 +111,12 @@ All figures below come from the runs of this release unless the row says otherwi
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | at least 98.2 % line and 97.2 % branch, the lowest unit being the scrubber at 89.5 % branch (RTL before the registered pins, 74 of the suite's 91 simulations: all 47 top-level and 27 unit; the run was stopped before the rest) | `make coverage` |
 | Cover points of the verification plan | every one hit | 59 of 60 in that run, `c_cpl_exists` missed; the smoke test now adds a loaded route again and checks EXISTS, which has not been through a coverage run | `make coverage` |
 | CI wall time on 8 cores | about 30 min, and below 120 min on 2 cores | not measured: the one run shared the machine at a load average of 35 to 80 (see known issues) | `.ci/run` |
+
+The host table figures count clocks from the route engine's acceptance of a ROUTE_ADD to its done
+pulse, in the engine's own testbench, whose emulated fabric gives one bubble in eight clocks while a
+command is pending. The host interface and the completion port are not included. For the 50 % and
+90 % rows the table is filled by the model's own search up to 1,024 routes short of the point, and
+only those 1,024 routes go through the RTL.
 
 Timing and layout figures are in `doc/synthesis.rst`, which also says what has not been run.
 
@@ -134,8 +144,12 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 - An entry planted in the long-prefix array with MEM_WRITE is not in the engine's free-entry bitmap,
   so a later insert may take its index. A leaf row beyond the rule rows, planted with MEM_WRITE,
   aliases a row in range.
-- The host-table search near full load can take about 2,800 clocks for one insert, because each
-  bucket read costs one bubble. The 64K-route fill at full size has been run in the model only.
+- Near full load one host insert can take well over the 1,600-clock average of use case 2, because
+  every bucket read of the search waits for a bubble. At 90 % load the worst of 1,024 inserts took
+  2,407 clocks with 49 bucket reads, although the average was 336.7 clocks.
+- `make hostfill` runs outside `make test` and CI, because it simulates about 7 million clocks
+  (about 30 minutes on a shared machine). Its 90 % table was built by the model's placement, so
+  only the last 1,024 of its routes went through the RTL.
 - The clear of the last moved entry's old slot after an abort in the moves (DR-17) cannot be reached
   from the ports; only `dv/unit/cuckoo` covers it.
 - Proofs run at small sizes: the allocator is proved unbounded at 64 words, and the counter
