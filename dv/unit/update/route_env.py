@@ -297,8 +297,7 @@ class Fabric:
         self.drive("fabric_req_retired_seq", self.retired)
 
     def drive(self, name, value):
-        # A driven input holds its value, so only changes are written. Long fills spend most
-        # of their time in these writes otherwise.
+        # A driven input holds its value, so only changes are written
         if self.driven.get(name) != value:
             getattr(self.dut, name).value = value
             self.driven[name] = value
