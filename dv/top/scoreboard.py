@@ -287,6 +287,7 @@ class Scoreboard:
             if not result.differences(expectation.result, ignore=expectation.ignore):
                 status = result.status
                 self.result_counts[status] = self.result_counts.get(status, 0) + 1
+                self.model.observed(record.number, expectation)
                 self._account(record, expectation.result)
                 return
         expectation = candidates[0]

@@ -21,6 +21,7 @@ from dataclasses import dataclass, field
 from . import secded
 from .acl import AclRoot, acl_search, key_field, slot_lane
 from .codec import Result, bits, flow_hash, host_buckets
+from .hostlp import LONG_PREFIX_BITS, lp_entry, lp_match, unpack_lp_entry
 from .consts import (
     ADDR_BITS,
     ALL_UNITS,
@@ -39,6 +40,7 @@ from .consts import (
     MEM_ECMP_MEMBER,
     MEM_HOST_SLOT0,
     MEM_LP_ARRAY,
+    MEM_LP_GOLDEN,
     MEM_NEXT_HOP,
     MEM_NH_COUNTER,
     MEM_RULE_COUNTER,
@@ -151,7 +153,14 @@ class TableState:
         self.acl_active = {}  # table: active version
         self.route_counts = {}  # "host" and "long_prefix": routes held
         self.bad_host = set()  # (mem, bucket) of host slots holding an uncorrectable word
-        self.bad_long_prefix = set()  # compare-array entries holding an uncorrectable word
+
+        # Long-prefix table, entry by entry
+        self.lp_used = set()  # the block's bitmap of entries in use
+        self.lp_index = {}  # (vrf, length, top bits): entry
+        self.lp_entries = {}  # entry: decoded compare-array word (value, syndrome, uncorrectable)
+        self.lp_gave_up = set()  # entries whose repair met an uncorrectable golden word
+        self.lp_first_compare = None  # first key compared since the current errors appeared
+        self.lp_period = 0  # counts the times an entry took a new error
 
     def route_get(self, vrf, family, length, prefix):
         return self.routes.get((vrf, family), {}).get((length, prefix_top(family, length, prefix)))
@@ -178,13 +187,16 @@ class TableState:
         self.routes[(vrf, family)][(length, top)] = result
 
     def longest_match(self, vrf, family, addr):
-        """(length, route result) of the longest route covering addr, or None."""
+        """(length, route result) of the longest host, trie or /0 route covering addr, or
+        None. Long-prefix routes are matched on the compare array (long_prefix_match)."""
         table = self.routes.get((vrf, family))
         if not table:
             return None
         width = ADDR_BITS[family]
         addr &= (1 << width) - 1
         for length in sorted(self.lengths[(vrf, family)], reverse=True):
+            if route_kind_of_length(family, length) == "long_prefix":
+                continue
             top = addr >> (width - length) if length else 0
             result = table.get((length, top))
             if result is not None:
@@ -194,31 +206,116 @@ class TableState:
     def word(self, mem, addr):
         return self.words.get((mem, addr), (0, 0))
 
-    def _track_fault(self, mem, addr):
-        # Host slots and compare entries hold what the block placed there, which the
-        # model does not know. Their word here is the planted error pattern (or a raw
-        # MEM_WRITE), and SECDED is linear, so the pattern alone decides the error kind.
-        if mem in HOST_MEMS:
-            faults = self.bad_host
-        elif mem == MEM_LP_ARRAY:
-            faults = self.bad_long_prefix
+    # LONG-PREFIX TABLE
+    def lp_store(self, mem, index, data, check):
+        """A write of either copy of a long-prefix entry."""
+        self.words[(mem, index)] = (data, check)
+        self.lp_gave_up.discard(index)
+        if mem != MEM_LP_ARRAY:
+            return
+        value, syndrome, _, uncorrectable = secded.decode(data, check, LONG_PREFIX_BITS)
+        was_clean = not self.lp_entries.get(index, (0, 0, False))[1]
+        if syndrome:
+            self.lp_entries[index] = (value, syndrome, uncorrectable)
+        elif value:
+            self.lp_entries[index] = (value, 0, False)
         else:
+            self.lp_entries.pop(index, None)
+        if syndrome and was_clean:
+            self.lp_first_compare = None
+            self.lp_period += 1
+
+    def lp_errors(self):
+        """Entries holding an error that the unit still reports, lowest first."""
+        return sorted(index for index, entry in self.lp_entries.items() if entry[1] and index not in self.lp_gave_up)
+
+    def lp_broken(self):
+        """Entries holding an uncorrectable word, reported or not."""
+        return sorted(index for index, entry in self.lp_entries.items() if entry[2])
+
+    def lp_reload(self, indices):
+        """The repair of each entry: the golden data with fresh check bits, nothing when
+        the entry is clean, and a give-up when the golden word is uncorrectable."""
+        for index in indices:
+            entry = self.lp_entries.get(index)
+            if entry is None or not entry[1] or index in self.lp_gave_up:
+                continue
+            data, check = self.word(MEM_LP_GOLDEN, index)
+            golden, _, _, uncorrectable = secded.decode(data, check, LONG_PREFIX_BITS)
+            if uncorrectable:
+                self.lp_gave_up.add(index)
+                continue
+            self.lp_store(MEM_LP_ARRAY, index, golden, secded.encode(golden, LONG_PREFIX_BITS))
+
+    def long_prefix_match(self, vrf, addr, reloaded=()):
+        """(uncorrectable, match) of the compare for an IPv6 address: match is (length,
+        route result) of the longest matching entry, the lowest among equal lengths. Entries
+        in reloaded are taken as their golden data, as after a repair."""
+        broken = False
+        best = None
+        for index in sorted(self.lp_entries):
+            value, syndrome, uncorrectable = self.lp_entries[index]
+            if syndrome and index in reloaded and index not in self.lp_gave_up:
+                data, check = self.word(MEM_LP_GOLDEN, index)
+                value, _, _, uncorrectable = secded.decode(data, check, LONG_PREFIX_BITS)
+            if uncorrectable:
+                broken = True
+                continue
+            if lp_match(value, vrf, addr):
+                entry = unpack_lp_entry(value)
+                if best is None or entry["length"] > best[0]:
+                    best = (entry["length"], entry["result"])
+        return broken, best
+
+    def _lp_route(self, operation):
+        kind, vrf, family, length, top = operation[:5]
+        if route_kind_of_length(family, length) != "long_prefix":
+            return
+        route = (vrf, length, top)
+        if kind == "add":
+            index = 0
+            while index in self.lp_used:
+                index += 1
+            self.lp_used.add(index)
+            self.lp_index[route] = index
+        elif kind == "del":
+            index = self.lp_index.pop(route)
+            self.lp_used.discard(index)
+        else:
+            index = self.lp_index[route]
+        data = 0
+        if kind != "del":
+            data = lp_entry(vrf, length, prefix_from_top(family, length, top), operation[5])
+        check = secded.encode(data, LONG_PREFIX_BITS)
+        self.lp_store(MEM_LP_GOLDEN, index, data, check)
+        self.lp_store(MEM_LP_ARRAY, index, data, check)
+
+    def _track_fault(self, mem, addr):
+        # Host slots hold what the block placed there, which the model does not know.
+        # Their word here is the planted error pattern (or a raw MEM_WRITE), and SECDED is
+        # linear, so the pattern alone decides the error kind.
+        if mem in (MEM_LP_GOLDEN, MEM_LP_ARRAY):
+            self.lp_store(mem, addr, *self.word(mem, addr))
+            return
+        if mem not in HOST_MEMS:
             return
         data, check = self.word(mem, addr)
-        where = (mem, addr) if mem in HOST_MEMS else addr
         if secded.decode(data, check, mem_data_bits(mem))[3]:
-            faults.add(where)
+            self.bad_host.add((mem, addr))
         else:
-            faults.discard(where)
+            self.bad_host.discard((mem, addr))
 
     def apply(self, operation):
         kind = operation[0]
         if kind == "add":
             self.route_set(*operation[1:])
+            self._lp_route(operation)
         elif kind == "del":
             self.route_remove(*operation[1:])
+            self._lp_route(operation)
         elif kind == "mod":
             self.route_modify(*operation[1:])
+            self._lp_route(operation)
         elif kind == "word":
             _, mem, addr, data, check = operation
             self.words[(mem, addr)] = (data, check)
@@ -228,9 +325,8 @@ class TableState:
             data, check = self.word(mem, addr)
             self.words[(mem, addr)] = (data ^ data_flips, check ^ check_flips)
             self._track_fault(mem, addr)
-        elif kind == "lp_repair":
-            self.words.pop((MEM_LP_ARRAY, operation[1]), None)
-            self._track_fault(MEM_LP_ARRAY, operation[1])
+        elif kind == "lp_reload":
+            self.lp_reload(operation[1])
         elif kind == "acl_root":
             _, table, version, root, check, rules = operation
             self.words[(MEM_ACL_ROOT, 2 * table + version)] = (root, check)
@@ -275,6 +371,19 @@ class Expectation:
     result: Result
     ignore: tuple = ()
     note: str = ""
+    repair: tuple = ()  # long-prefix entries this outcome takes as reloaded
+
+
+@dataclass
+class LongPrefixEvent:
+    """A key compared while compare entries held an error. certain is False when its result
+    cannot tell whether the repair had already landed."""
+
+    key_num: int
+    entry: int  # lowest entry with an error in the key-order state
+    syndrome: int
+    certain: bool
+    period: int
 
 
 @dataclass
@@ -331,6 +440,9 @@ class UaruModel:
         self.last_commit_point = 0
         self.opaque_writes = 0
         self._open_errors = []  # reasons a lookup may also end in LOOKUP_ERROR
+        self._reloaded = ()  # long-prefix entries a lookup takes as repaired
+        self._compare = None  # the last key's long-prefix compare, until observed()
+        self.long_prefix_events = []
 
         # Counters, in key order
         self.counters = {}  # (mem, index): [packets, bytes]
@@ -597,16 +709,16 @@ class UaruModel:
         return check
 
     def _long_prefix_repair(self, cmd, cpl):
-        """A clean MEM_READ of a compare entry that holds a planted error shows the reload
-        from the golden copy: keys from its commit point on see the clean entry."""
+        """A clean MEM_READ of a compare entry that holds an error shows its repair: keys
+        from the read's commit point on see the golden data."""
         mem = bits(cmd.payload, 5, 0)
         addr = bits(cmd.payload, 31, 8)
-        if mem != MEM_LP_ARRAY or (mem, addr) not in self.head.words:
+        if mem != MEM_LP_ARRAY or not self.head.lp_entries.get(addr, (0, 0, False))[1]:
             return None
         _, syndrome, _, _ = cpl.mem_read_fields()
         if syndrome:
             return None
-        return ("lp_repair", addr)
+        return ("lp_reload", (addr,))
 
     def _check_mem_read(self, cmd, cpl):
         errors = []
@@ -739,17 +851,78 @@ class UaruModel:
         self.view_key_num = key_num
 
     def candidates(self, key, key_num):
-        """Every Expectation that key number key_num may meet (more than one only while a
-        profile write is in flight)."""
+        """Every Expectation that key number key_num may meet: more than one while a profile
+        write is in flight, and while long-prefix entries wait for their repair."""
         self._move_view(key_num)
+        state = self.view
+        errors = state.lp_errors()
+        repairable = bool(errors) and state.lp_first_compare is not None and state.lp_first_compare < key_num
         out = []
+        compared = distinct = False
         for profile in self.profiles_for(key.ingress_class, key_num):
             self._open_errors = []
+            self._reloaded = ()
             expectation = self._lookup(key, profile)
             out.append(expectation)
             if self._open_errors and expectation.result.status != RES_LOOKUP_ERROR:
                 out.append(self._lookup_error(expectation.result, " or ".join(self._open_errors)))
+            if not self._compares_long_prefix(key, profile):
+                continue
+            compared = True
+            if repairable:
+                # The repair starts at the first key that meets the error and lands at a
+                # bubble that no command reports, so the repaired table is accepted from
+                # the next key on. observed() fixes the point once a result shows it.
+                self._reloaded = tuple(errors)
+                repaired = self._lookup(key, profile)
+                self._reloaded = ()
+                if expectation.result.differences(repaired.result):
+                    repaired.repair = tuple(errors)
+                    repaired.note = f"{repaired.note}, entries {list(errors)} repaired"
+                    distinct = True
+                    out.append(repaired)
+        self._compare = None
+        if compared and errors:
+            if state.lp_first_compare is None:
+                state.lp_first_compare = key_num
+            syndrome = state.lp_entries[errors[0]][1]
+            self._compare = (key_num, errors[0], syndrome, repairable, distinct, state.lp_period)
         return out
+
+    def _compares_long_prefix(self, key, profile):
+        return self.built(UNIT_LONG_PREFIX) and key.family & 1 == FAMILY_IPV6 and bits(profile, 9, 9)
+
+    def observed(self, key_num, expectation):
+        """The scoreboard matched key number key_num to expectation. A key that met
+        long-prefix errors is logged as an event, and a key that saw the repaired entries
+        fixes the repair in key order."""
+        compare, self._compare = self._compare, None
+        if compare is None or compare[0] != key_num:
+            return
+        _, entry, syndrome, repairable, distinct, period = compare
+        if expectation.repair:
+            operation = ("lp_reload", expectation.repair)
+            if self.view_key_num != key_num:
+                raise ModelError(f"repair seen at key {key_num} while the key-order state is at {self.view_key_num}")
+            self.commit_log.insert(self.view_applied, CommitEntry(-1, key_num, operation, "long-prefix repair"))
+            self.view.apply(operation)
+            self.view_applied += 1
+            self.head.apply(operation)
+            return
+        certain = not repairable or distinct
+        self.long_prefix_events.append(LongPrefixEvent(key_num, entry, syndrome, certain, period))
+
+    def long_prefix_event_bounds(self, first=0, last=None):
+        """(fewest, most) long-prefix key events of keys first to last - 1. A key whose result
+        cannot tell counts as certain when a later key of the same error period surely met
+        the error."""
+        events = [event for event in self.long_prefix_events if event.key_num >= first and (last is None or event.key_num < last)]
+        last_certain = {}
+        for event in events:
+            if event.certain:
+                last_certain[event.period] = event.key_num
+        fewest = sum(1 for event in events if event.certain or event.key_num < last_certain.get(event.period, -1))
+        return fewest, len(events)
 
     def expected(self, key, key_num):
         """The expected Result of key number key_num (first candidate)."""
@@ -832,25 +1005,23 @@ class UaruModel:
 
     def _route_path_error(self, state, key, vrf, family):
         """Whether the route lookup of the key reads an uncorrectable word of the host
-        table (both buckets of its VRF, family and address). An uncorrectable compare
-        entry gives an open case for an IPv6 key without a host route, because the block
-        reloads the entry from its golden copy at once and the model learns the reload
-        point only from a later clean MEM_READ."""
+        table (both buckets of its VRF, family and address)."""
         if state.bad_host:
             buckets = host_buckets(vrf, family, key.lookup_addr(), SIZES[self.size]["host_buckets"])
             for mem, bucket in state.bad_host:
                 way = (mem - MEM_HOST_SLOT0) // HOST_SLOTS
                 if buckets[way] == bucket:
                     return True
-        if state.bad_long_prefix and family == FAMILY_IPV6:
-            if state.route_get(vrf, family, 128, key.lookup_addr()) is None:
-                entries = ", ".join(str(addr) for addr in sorted(state.bad_long_prefix))
-                self._open_errors.append(f"compare entry {entries} before its reload")
         return False
+
+    def _host_route(self, state, vrf, family, addr):
+        """Route result of the key's host route, or None."""
+        return state.route_get(vrf, family, ADDR_BITS[family], addr)
 
     def _lookup(self, key, profile):
         state = self.view
         result = Result(tag=key.tag & 0xFFFF, flow_hash=flow_hash(key))
+        long_match = None
         acl = self.acl_outcome(state, key, profile)
         if acl == "error":
             return self._lookup_error(result, "ACL root, node or rule lane")
@@ -858,6 +1029,10 @@ class UaruModel:
             route_vrf = bits(profile, 7, 0) if bits(profile, 8, 8) else key.vrf & 0xFF
             if self._route_path_error(state, key, route_vrf, key.family & 1):
                 return self._lookup_error(result, "host bucket")
+            if self._compares_long_prefix(key, profile):
+                broken, long_match = state.long_prefix_match(route_vrf, key.lookup_addr(), self._reloaded)
+                if broken and self._host_route(state, route_vrf, FAMILY_IPV6, key.lookup_addr()) is None:
+                    return self._lookup_error(result, f"long-prefix entries {state.lp_broken()}")
         action = None
         if acl is not None:
             action, rule = acl
@@ -881,7 +1056,13 @@ class UaruModel:
         else:
             vrf = bits(profile, 7, 0) if bits(profile, 8, 8) else key.vrf & 0xFF
             family = key.family & 1
-            match = state.longest_match(vrf, family, key.lookup_addr())
+            host = self._host_route(state, vrf, family, key.lookup_addr())
+            if host is not None:
+                match = (ADDR_BITS[family], host)
+            elif family == FAMILY_IPV6 and long_match is not None:
+                match = long_match
+            else:
+                match = state.longest_match(vrf, family, key.lookup_addr())
             if match is None:
                 result.status = RES_NO_ROUTE
                 return Expectation(result, note="no route" + acl_note)
