@@ -1,9 +1,4 @@
-"""Host and long-prefix routes planted with MEM_WRITE, until the update engine writes them.
-
-The model below adds the host table and the long-prefix table to the reference model, as
-the specification describes them (zlib CRC-32 and CRC-32C bucket hashes, longest entry of
-the VRF). It reads the slot and entry words that the MEM_WRITE commands left in its view.
-"""
+"""Host and long-prefix routes planted with MEM_WRITE, beside routes of the update engine."""
 
 from collections import Counter
 
@@ -12,7 +7,7 @@ import cocotb
 from builder import KeyMaker, Route, TableLoader, random_next_hop, random_prefix
 from env import UaruEnv, ready_random
 from review_support import errlog_head, read_word, write_word
-from uaru_model import Expectation, Key, Result, UaruModel, ecmp_group, ecmp_member, flow_hash, mem_write, secded
+from uaru_model import Key, UaruModel, ecmp_group, ecmp_member, mem_write, secded
 from uaru_model.consts import (
     CSR_ECC_UNCORRECTABLE,
     FAMILY_IPV4,
@@ -32,7 +27,6 @@ from uaru_model.hostlp import (
     host_slot,
     host_slot_mem,
     lp_entry,
-    lp_lookup,
 )
 
 SRC_LONG_PREFIX = 3
@@ -42,79 +36,22 @@ NEXT_HOPS = 64
 VRFS = (0, 4)
 
 
-def bits(value, high, low):
-    return (value >> low) & ((1 << (high - low + 1)) - 1)
-
-
 class HostLpModel(UaruModel):
-    """UaruModel with the host table and the long-prefix table of the specification."""
+    """UaruModel that also finds host routes in slot words planted by MEM_WRITE. The
+    reference model places no host route itself, because the cuckoo search decides the
+    slot, so a planted word is the only way it learns one."""
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.buckets = SIZES[self.size]["host_buckets"]
         self.entries = SIZES[self.size]["long_prefix"]
 
-    def candidates(self, key, key_num):
-        self._move_view(key_num)
-        out = []
-        for profile in self.profiles_for(key.ingress_class, key_num):
-            out.append(self._lookup(key, profile))
-            # An uncorrectable entry is reloaded from a good golden word by the block on its
-            # own, at a point no command reports, so the repaired table is accepted too.
-            repaired = self._repaired_words()
-            if repaired:
-                out.append(self._lookup(key, profile, repaired))
-        return out
-
-    def _repaired_words(self):
-        words = {}
-        for index in range(self.entries):
-            data, check = self.view.word(MEM_LP_ARRAY, index)
-            if not secded.decode(data, check, LONG_PREFIX_BITS)[3]:
-                continue
-            golden, check = self.view.word(MEM_LP_GOLDEN, index)
-            value, _, _, bad = secded.decode(golden, check, LONG_PREFIX_BITS)
-            if not bad:
-                words[(MEM_LP_ARRAY, index)] = (value, secded.encode(value, LONG_PREFIX_BITS))
-        return words
-
-    def _lookup(self, key, profile, override=None):
-        if not bits(profile, 9, 9):
-            return super()._lookup(key, profile)
-        state = self.view
-        override = override or {}
-
-        def read(mem, addr):
-            return override.get((mem, addr), state.word(mem, addr))
-
-        vrf = bits(profile, 7, 0) if bits(profile, 8, 8) else key.vrf & 0xFF
-        family = key.family & 1
-        addr = key.lookup_addr()
-        host_error, host_hit, host_result = host_lookup(read, family, vrf, addr, self.buckets)
-        lp_error, lp_hit, lp_length, lp_result = False, False, 0, 0
-        if family == FAMILY_IPV6:
-            lp_error, lp_hit, lp_length, lp_result, _ = lp_lookup(read, vrf, addr, self.entries)
-        if host_error or (lp_error and not host_hit):
-            result = Result(tag=key.tag & 0xFFFF, flow_hash=flow_hash(key), status=RES_LOOKUP_ERROR)
-            return Expectation(result, note="host or long-prefix error")
-        if host_hit:
-            return self._routed(key, profile, 32 if family == FAMILY_IPV4 else 128, host_result, SRC_HOST)
-        if lp_hit:
-            return self._routed(key, profile, lp_length, lp_result, SRC_LONG_PREFIX)
-        return super()._lookup(key, profile)
-
-    def _routed(self, key, profile, length, route, source):
-        """The base model's next-hop and ECMP resolution for a route found here."""
-        state = self.view
-        state.longest_match = lambda vrf, family, addr: (length, route)
-        try:
-            expectation = super()._lookup(key, profile)
-        finally:
-            del state.longest_match
-        if expectation.result.source == SRC_TRIE:
-            expectation.result.source = source
-        expectation.note = f"{expectation.note}, source {source}"
-        return expectation
+    def _host_route(self, state, vrf, family, addr):
+        route = super()._host_route(state, vrf, family, addr)
+        if route is None:
+            _, hit, planted = host_lookup(state.word, family, vrf, addr, self.buckets)
+            route = planted if hit else None
+        return route
 
 
 async def setup(dut, seed):
@@ -295,11 +232,14 @@ async def test_hostlp_repair(dut):
     after = await read_word(env, MEM_LP_ARRAY, index)
     status, head = await errlog_head(env)
     env.log.info("%d LOOKUP_ERROR results, %d uncorrectable events, log head %s", errors, uncorrectable, head)
+    fewest, most = model.long_prefix_event_bounds(planted.commit_point)
+    env.log.info("the model allows %d to %d long-prefix events", fewest, most)
     assert after.data == word and after.syndrome == 0, "entry not reloaded from the golden copy"
     assert errors > 0, "no key met the planted entry before its reload"
-    assert uncorrectable >= errors, f"{uncorrectable} uncorrectable events for {errors} LOOKUP_ERROR results"
-    assert status & 0xFF >= 1, f"ERRLOG_STATUS {status:#x} has no uncorrectable entry"
+    assert fewest <= uncorrectable <= most, f"{uncorrectable} uncorrectable events, the model allows {fewest} to {most}"
+    assert status & 0xFF == 1, f"ERRLOG_STATUS {status:#x}, expected one uncorrectable entry"
     assert (head["mem"], head["addr"], head["uncorrectable"], head["source"]) == (MEM_LP_ARRAY, index, 1, 0), head
+    assert head["repeat"] == uncorrectable, f"repeat count {head['repeat']} for {uncorrectable} events"
     # After the reload every key is served again
     env.sb.result_counts.clear()
     env.send_keys([make_key() for _ in range(500)])
