@@ -90,6 +90,16 @@ Trie words are opaque to the model. A test that plants an error in a trie node r
 the address range whose keys cross it, and keys in that range expect LOOKUP_ERROR for as long as the
 planted word is in place by commit point.
 
+The long-prefix table is kept entry by entry. A route command places its route in the lowest free
+entry, as the specification does, and every IPv6 key is compared with the compare-array words of its
+key-order state, so entries planted with MEM_WRITE or MEM_INJECT take part too. The block repairs a
+broken entry at a bubble that no command reports. We therefore accept the repaired table from the
+second key that meets the error on, and the first result that shows the repair fixes it for every
+later key. A clean MEM_READ of the entry fixes it at the read's commit point. The repair takes the
+golden word of the key-order state, so a repair never shows a route command ahead of its commit
+point. Every key compared while an entry holds an error is kept as a long-prefix event, and a test
+checks ECC_UNCORRECTABLE and the error log against the fewest and most events that the results allow.
+
 The model has its own pure Python tests of hand-worked cases (prefix matching, flow hash, ECMP slot
 selection, SECDED, command encoding and statuses) in ``dv/model/tests``.
 
@@ -194,6 +204,11 @@ Tests
    * - ``test_top_hostlp::test_hostlp[...]``
      - small
      - Host and long-prefix lookups planted with MEM_WRITE, and a long-prefix repair under traffic
+   * - ``test_top_long_prefix::test_long_prefix[...]``
+     - small
+     - A broken long-prefix entry meeting a ROUTE_MOD of its route, with keys started at a sweep of
+       offsets across the command's golden and array writes. Error counts and log entries of keys
+       compared with three and then two broken entries, host-route and IPv4 keys among them
    * - ``test_top_counters::test_counter_inject_window``
      - small
      - DR-12 in the forwarding window. A rule counter and a next-hop counter each take four one-bit and

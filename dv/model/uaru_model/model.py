@@ -382,6 +382,7 @@ class LongPrefixEvent:
     key_num: int
     entry: int  # lowest entry with an error in the key-order state
     syndrome: int
+    uncorrectable: bool
     certain: bool
     period: int
 
@@ -885,8 +886,8 @@ class UaruModel:
         if compared and errors:
             if state.lp_first_compare is None:
                 state.lp_first_compare = key_num
-            syndrome = state.lp_entries[errors[0]][1]
-            self._compare = (key_num, errors[0], syndrome, repairable, distinct, state.lp_period)
+            _, syndrome, uncorrectable = state.lp_entries[errors[0]]
+            self._compare = (key_num, errors[0], syndrome, uncorrectable, repairable, distinct, state.lp_period)
         return out
 
     def _compares_long_prefix(self, key, profile):
@@ -899,7 +900,7 @@ class UaruModel:
         compare, self._compare = self._compare, None
         if compare is None or compare[0] != key_num:
             return
-        _, entry, syndrome, repairable, distinct, period = compare
+        _, entry, syndrome, uncorrectable, repairable, distinct, period = compare
         if expectation.repair:
             operation = ("lp_reload", expectation.repair)
             if self.view_key_num != key_num:
@@ -910,12 +911,13 @@ class UaruModel:
             self.head.apply(operation)
             return
         certain = not repairable or distinct
-        self.long_prefix_events.append(LongPrefixEvent(key_num, entry, syndrome, certain, period))
+        self.long_prefix_events.append(LongPrefixEvent(key_num, entry, syndrome, uncorrectable, certain, period))
 
     def long_prefix_event_bounds(self, first=0, last=None):
-        """(fewest, most) long-prefix key events of keys first to last - 1. A key whose result
-        cannot tell counts as certain when a later key of the same error period surely met
-        the error."""
+        """(fewest, most) long-prefix key events of keys first to last - 1, corrected and
+        uncorrectable together, because the repair of a lower entry can change the kind
+        unseen. A key whose result cannot tell counts as certain when a later key of the
+        same error period surely met the error."""
         events = [event for event in self.long_prefix_events if event.key_num >= first and (last is None or event.key_num < last)]
         last_certain = {}
         for event in events:

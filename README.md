@@ -124,9 +124,6 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   check, and neither the gate-level test nor the reset check from X has been run on the current
   netlist. The small `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last
   check.
-- `test_top_hostlp::test_hostlp[test_hostlp_repair]` fails and is marked as an expected failure: its
-  own model subclass and the reference model disagree on when a repaired long-prefix entry matches
-  again. The repair itself is checked by `test_unit_fault[long_prefix_errors]` and `dv/unit/hostlp`.
 - A long-prefix entry that turns uncorrectable between the golden-copy write and the array write of a
   route command is repaired from the new golden word, so its keys can see the change a few bubbles
   before the commit point. The repair handles one entry at a time, and each key reports only the
