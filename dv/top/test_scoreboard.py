@@ -3,8 +3,9 @@ import logging
 import pytest
 
 from scoreboard import Scoreboard
-from uaru_model import Key, UaruModel, next_hop_entry, nh_write, route_add, route_mod
-from uaru_model.consts import FAMILY_IPV4, ST_OK
+from uaru_model import Key, Result, UaruModel, flow_hash, mem_write, next_hop_entry, nh_write, route_add, route_mod, secded
+from uaru_model.consts import FAMILY_IPV4, FAMILY_IPV6, MEM_LP_ARRAY, RES_LOOKUP_ERROR, ST_OK
+from uaru_model.hostlp import lp_entry
 
 
 class Flag:
@@ -168,3 +169,53 @@ def test_counter_read_waits_for_its_keys(packets):
     assert sb.final_check() == (packets == 3)
     assert model.counter_reads_checked == 1
     assert model.counter_total(MEM_NH_COUNTER, 1) == (1, 103)
+
+
+# LONG-PREFIX REPAIR AGAINST A ROUTE COMMAND
+LONG_PREFIX = 0x2001_0DB8 << 96
+REPAIR_SEQUENCES = {
+    "broken until the commit": ("error", "error", "error", "error", "new", "new"),
+    "repaired with the old entry": ("error", "error", "old", "old", "new", "new"),
+    "new entry ahead of the commit": ("error", "error", "new", "new", "new", "new"),
+    "broken again after the repair": ("error", "old", "error", "old", "new", "new"),
+    "repaired before any key met the error": ("old", "old", "old", "old", "new", "new"),
+}
+
+
+def long_prefix_results(hop):
+    """A model whose /96 long-prefix route goes to next hop hop."""
+    model = UaruModel("small")
+    for cmd in (nh_write(1, next_hop_entry(egress_port=1)), nh_write(2, next_hop_entry(egress_port=2))):
+        model.head.apply(model.decide(cmd)[1])
+        model.view.apply(model.decide(cmd)[1])
+    model.view.apply(model.decide(route_add(0, FAMILY_IPV6, 96, LONG_PREFIX, index=hop))[1])
+    return model
+
+
+@pytest.mark.parametrize("sequence", sorted(REPAIR_SEQUENCES))
+def test_repair_never_shows_a_command_early(sequence):
+    model, sb = loaded_scoreboard()
+    setup = [route_add(0, FAMILY_IPV6, 96, LONG_PREFIX, index=1)]
+    word = lp_entry(0, 96, LONG_PREFIX, 1)
+    setup.append(mem_write(MEM_LP_ARRAY, 0, word ^ 0b11, check=secded.encode(word, 163), encode=False))
+    for cmd in setup:
+        sb.command_queued(cmd)
+        sb.on_command_beat(2, True, 0)
+        sb.on_completion(completion_beats(cmd, ST_OK, 0), 6, 6, 0)
+    keys = [Key(tag=n, family=FAMILY_IPV6, dst_addr=LONG_PREFIX | n) for n in range(6)]
+    for number, key in enumerate(keys):
+        sb.key_queued(key)
+        sb.on_key_accepted(10 + number)
+    change = route_mod(0, FAMILY_IPV6, 96, LONG_PREFIX, index=2)
+    sb.command_queued(change)
+    sb.on_command_beat(11, True, 2)
+    sb.on_completion(completion_beats(change, ST_OK, 4), 80, 80, 6)
+    views = {"old": long_prefix_results(1), "new": long_prefix_results(2)}
+    for number, (key, seen) in enumerate(zip(keys, REPAIR_SEQUENCES[sequence])):
+        if seen == "error":
+            result = Result(tag=key.tag, flow_hash=flow_hash(key), status=RES_LOOKUP_ERROR)
+        else:
+            result = views[seen].expected(key, number)
+        sb.on_result(result.encode(), 62 + number, 62 + number)
+    wrong = sequence not in ("broken until the commit", "repaired with the old entry")
+    assert bool(sb.errors) == wrong, sb.errors
