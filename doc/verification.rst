@@ -207,8 +207,10 @@ Tests
    * - ``test_top_long_prefix::test_long_prefix[...]``
      - small
      - A broken long-prefix entry meeting a ROUTE_MOD of its route, with keys started at a sweep of
-       offsets across the command's golden and array writes. Error counts and log entries of keys
-       compared with three and then two broken entries, host-route and IPv4 keys among them
+       offsets across the command's golden and array writes, and meeting a MEM_WRITE of its golden
+       word across the repair's read and write. Error counts and log entries of keys compared with
+       broken entries, host-route and IPv4 keys among them, and a corrected entry below an
+       uncorrectable one
    * - ``test_top_counters::test_counter_inject_window``
      - small
      - DR-12 in the forwarding window. A rule counter and a next-hop counter each take four one-bit and

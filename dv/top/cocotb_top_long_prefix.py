@@ -7,7 +7,7 @@ import cocotb
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv
 from review_support import errlog_entry, read_word, write_word
-from uaru_model import Key, route_mod, secded
+from uaru_model import Key, mem_write, route_mod, secded
 from uaru_model.consts import (
     CSR_CONTROL,
     CSR_ECC_CORRECTED,
@@ -24,7 +24,7 @@ from uaru_model.consts import (
     SRC_LONG_PREFIX,
     ST_OK,
 )
-from uaru_model.hostlp import LONG_PREFIX_BITS, MEM_LP_ARRAY, lp_entry
+from uaru_model.hostlp import LONG_PREFIX_BITS, MEM_LP_ARRAY, MEM_LP_GOLDEN, lp_entry
 from uaru_model.model import prefix_top
 
 NEXT_HOPS = 32
@@ -33,6 +33,8 @@ BASE = 0x2001_0DB8_00AA << 80
 SOURCE_KEY_LOOKUP = 0
 KEY_LEAD = 48  # clocks by which the earliest keys lead the command
 BURST_KEYS = 200
+REWRITE_OFFSETS = 48
+REWRITE_KEYS = 120
 IRQ_UNCORRECTABLE = 1 << 1
 
 
@@ -199,6 +201,44 @@ async def test_lp_repair_commit_point(dut):
     assert totals["offsets below"] and totals["offsets above"], "the offsets do not reach across the commit point"
     assert totals["error"], "no key below a commit point met the broken entry"
     assert totals["old"], "no repair landed ahead of a commit point, so no offset raced the command"
+    env.finish()
+
+
+@cocotb.test()
+async def test_lp_repair_golden_rewrite(dut):
+    """A MEM_WRITE of the golden word of a broken entry while keys that meet the entry flow,
+    at a sweep of offsets, so that it falls before, between and after the repair's golden
+    read and its array write. A repair that read the old golden word must not write it after
+    the golden word changed, so keys at or above the MEM_WRITE's commit point see the broken
+    entry or the new golden data, unless the old data was written back before it."""
+    env, table = await setup(dut, seed=1618)
+    target = table.long_routes[3]
+    entry = entry_of(env, target)
+    hops = [target.index]
+    totals = Counter()
+    for offset in range(REWRITE_OFFSETS):
+        await plant(env, target, (29, 120))
+        hops.append(hops[-1] % NEXT_HOPS + 1)
+        golden = lp_entry(target.vrf, target.length, target.prefix, hops[-1])
+        first_key = env.sb.keys_accepted
+        env.send_keys([table.exposed_key(target) for _ in range(REWRITE_KEYS)])
+        await env.clocks(offset)
+        record = env.send_command(mem_write(MEM_LP_GOLDEN, entry, golden))
+        await env.drain()
+        assert record.completion.status == ST_OK, record.completion
+        commit = record.completion.commit_point
+        before = Counter(outcome(item, hops[-2], hops[-1]) for item in env.sb.records[first_key:commit])
+        after = Counter(outcome(item, hops[-2], hops[-1]) for item in env.sb.records[max(first_key, commit) : env.sb.keys_accepted])
+        totals.update({f"{name} below": count for name, count in before.items()})
+        totals.update({f"{name} at or above": count for name, count in after.items()})
+        env.log.info("offset %d: commit point %d, keys from %d saw %s below and %s at or above", offset, commit, first_key, dict(before), dict(after))
+
+        # Both copies back in step with the route
+        restore = await env.command(route_mod(0, FAMILY_IPV6, target.length, target.prefix, index=hops[-1]))
+        assert restore.status == ST_OK, restore
+    env.log.info("over the sweep: %s", dict(totals))
+    assert totals["old below"], "no repair landed ahead of the golden write"
+    assert totals["new at or above"], "no repair took the rewritten golden word"
     env.finish()
 
 

@@ -124,6 +124,10 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   check, and neither the gate-level test nor the reset check from X has been run on the current
   netlist. The small `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last
   check.
+- `test_top_long_prefix::test_long_prefix[test_lp_repair_golden_rewrite]` fails and is marked as an
+  expected failure. A long-prefix repair that read the golden word before a MEM_WRITE of that word
+  still writes the old data into the compare array afterwards, so keys at or above the MEM_WRITE's
+  commit point see the replaced entry for good.
 - A long-prefix entry that turns uncorrectable between the golden-copy write and the array write of a
   route command is repaired from the new golden word, so its keys can see the change a few bubbles
   before the commit point. The repair handles one entry at a time, and each key reports only the
