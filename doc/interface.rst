@@ -700,12 +700,12 @@ Registers
      - ECC_CORRECTED
      - RO
      - 0
-     - Corrected errors seen, saturating
+     - Corrected error events, saturating. A long-prefix compare counts one per key.
    * - 0x054
      - ECC_UNCORRECTABLE
      - RO
      - 0
-     - Uncorrectable errors seen, saturating
+     - Uncorrectable error events, saturating. A long-prefix compare counts one per key.
    * - 0x060
      - ERRLOG_STATUS
      - RO
@@ -818,7 +818,11 @@ Error log
 ~~~~~~~~~
 
 Every corrected or uncorrectable error on a table read, by a key or by a command, is counted and
-logged. There are two logs of 16 entries, one for uncorrectable and one for corrected errors, so a
+logged. Keys compared with the long-prefix array are the exception. Each raises at most one event,
+for the lowest broken entry, so these errors count keys rather than entries (see Long-prefix table,
+Errors and repair).
+
+There are two logs of 16 entries, one for uncorrectable and one for corrected errors, so a
 stream of corrected errors never hides an uncorrectable one. A new entry has a repeat count of 1. An error with the same memory and
 address as the newest entry of its log only increments that entry's repeat count. An error that
 finds its log full is counted and sets the log's overflow flag. The head entry shown in ERRLOG_ENTRY0
@@ -948,27 +952,55 @@ hit that is compared while the entry is broken. A key with a host hit keeps its 
 Errors and repair
 ~~~~~~~~~~~~~~~~~
 
-Each IPv6 key compared while one or more entries hold an error raises one event on error port 9
-(memory id 24, source key lookup), for the lowest entry with an error, with the entry as address
-and the entry's syndrome. Entries whose repair gave up (below) are left out of this choice. The
-event is counted and logged like any other.
+Each IPv6 key with route lookup enabled that is compared while one or more entries hold an error
+raises exactly one event on error port 9 (memory id 24, source key lookup). The event names the
+lowest entry with an error, with the entry as address and the entry's syndrome, and it is corrected
+or uncorrectable as that entry's error is, even when a higher entry is uncorrectable and the key
+gets ``LOOKUP_ERROR``. Entries whose repair gave up (below) are left out of this choice. A key with a
+host hit raises the event too. The event is counted and logged like any other, so the error
+counters count keys, not entries. For example, one uncorrectable entry met by 100 keys adds 100 to
+``ECC_UNCORRECTABLE``, and one key that meets two broken entries adds 1 in all.
 
 The first such event starts a repair of that entry at once: an ordered read of its golden word,
 then an ordered write of the array entry with the golden data and fresh check bits. The unit
 requests maintenance bubbles until both are posted, so the repair gets a bubble even at full key
-rate. One entry is repaired at a time, and errors seen during a repair are logged only.
+rate. One entry is repaired at a time, and errors seen during a repair are logged only. The repair
+uses requester 5 of the maintenance queue, and its accesses carry no commit and are not reported to
+the host.
 
-- A repair write is performed without changing the entry if the entry holds no error any more
-  when its bubble arrives, because it was rewritten in the meantime.
-- If the golden word is uncorrectable, its read is logged as a command access (source 1) on port
-  8, nothing is written, and the entry is neither reported nor repaired again until the array
-  entry or its golden word is written, or the block is reset. Its uncorrectable state keeps giving
-  ``LOOKUP_ERROR``.
-- The repair uses requester 5 of the maintenance queue. Its accesses carry no commit and are not
-  reported to the host. A key numbered below the repair write's bubble sees the broken entry, and
-  every later key sees the golden data. If a command has already rewritten the golden word and its
-  array write is still waiting, the golden data is the command's new entry, which keys then see
-  ahead of the command's commit point (architecture note, section Host and long-prefix tables).
+A route command that changes an entry marks it from its golden write until its array write, which
+is its commit (see Long-prefix table updates). The mark is set when the command's golden write of
+the entry is performed and cleared when the command's array write of the entry is performed, both
+at stage 6. Reset clears every mark. No other access sets or clears a mark, MEM_WRITE and
+MEM_INJECT of either copy included.
+
+A repair write changes the entry only if all of the following hold when it is performed:
+
+- the entry holds an error (corrected or uncorrectable),
+- the entry is not marked,
+- neither copy of the entry was written since the repair's golden read was performed. Writes by a
+  command, by MEM_WRITE or MEM_INJECT and by a scrubber write-back all count.
+
+Otherwise the repair write is performed without changing the entry and the repair ends. A later key
+that meets the error starts a new repair, which reads the golden word again.
+
+If the golden word is uncorrectable, its read is logged as a command access (source 1) on port 8,
+nothing is written, and the entry is neither reported nor repaired again until the array entry or
+its golden word is written, or the block is reset. Its uncorrectable state keeps giving
+``LOOKUP_ERROR``.
+
+Keys see these writes as follows:
+
+- A repair write that changes the entry is seen by the keys numbered at or above its bubble's key
+  number. A key numbered below it sees the broken entry.
+- A route command's new entry is seen by exactly the keys numbered at or above the command's
+  commit point. A repair write performed while the entry is marked changes nothing, so no repair
+  shows the new entry early. A repair whose golden read came before the command's golden write
+  changes nothing after that write, so no repair brings the old entry back after the commit.
+- If the entry holds an error when the command's golden write is performed, it keeps that error
+  until the command's array write. Every key numbered at or above the golden write's bubble and
+  below the commit point sees the broken entry, so an uncorrectable entry gives ``LOOKUP_ERROR`` to
+  each of those IPv6 keys without a host hit, and the command's array write removes the error.
 
 Maintenance
 ~~~~~~~~~~~
