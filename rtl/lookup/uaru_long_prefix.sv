@@ -103,6 +103,7 @@ module uaru_long_prefix
   maint_done_t                   golden_lp_done;
   maint_rsp_t                    golden_lp_rsp;
   logic                          golden_entry_write;
+  logic                          golden_entry_write_route;
   // Keys never read the golden copy
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [LongPrefixW-1:0] golden_unused_data;
@@ -131,6 +132,8 @@ module uaru_long_prefix
   // The head stays up in the cycle after its access, so a done names it
   assign golden_entry_write = golden_lp_done.valid && fabric_ram_head.valid
       && fabric_ram_head.req.write;
+  assign golden_entry_write_route = golden_entry_write
+      && (fabric_ram_head.req.requester == REQ_ROUTE);
 
   // ---------------------------------------------------------------------------
   // COMPARE ARRAY
@@ -141,6 +144,8 @@ module uaru_long_prefix
   ecc_event_t                       repair_lookup_ecc;
   logic                             array_entry_write;
   logic        [LongPrefixIdxW-1:0] array_entry_write_index;
+  logic                             array_entry_write_route;
+  logic                             repair_array_write_void;
   logic        [       Entries-1:0] array_match_s7;
   logic        [       LengthW-1:0] array_length_s7         [Entries];
   route_res_t                       array_result_s7         [Entries];
@@ -157,11 +162,13 @@ module uaru_long_prefix
       .lookup_array_addr_s7    (key_q[StageCompare].addr),
       .fabric_ram_head         (fabric_ram_head),
       .fabric_ram_init         (fabric_ram_init),
+      .repair_array_write_void (repair_array_write_void),
       .array_fabric_done       (array_lp_done),
       .array_fabric_rsp        (array_lp_rsp),
       .array_fabric_ecc        (array_maint_ecc),
       .array_entry_write       (array_entry_write),
       .array_entry_write_index (array_entry_write_index),
+      .array_entry_write_route (array_entry_write_route),
       .array_lookup_match_s7   (array_match_s7),
       .array_lookup_length_s7  (array_length_s7),
       .array_lookup_result_s7  (array_result_s7),
@@ -190,8 +197,11 @@ module uaru_long_prefix
       .repair_fabric_ecc       (repair_lookup_ecc),
       .array_entry_write       (array_entry_write),
       .array_entry_write_index (array_entry_write_index),
+      .array_entry_write_route (array_entry_write_route),
       .golden_entry_write      (golden_entry_write),
       .golden_entry_write_index(LongPrefixIdxW'(fabric_ram_head.req.addr)),
+      .golden_entry_write_route(golden_entry_write_route),
+      .repair_array_write_void (repair_array_write_void),
       .repair_fabric_req_valid (repair_fabric_req_valid),
       .repair_fabric_req       (repair_fabric_req),
       .fabric_repair_req_ready (fabric_repair_req_ready),

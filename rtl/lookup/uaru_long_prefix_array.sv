@@ -14,11 +14,13 @@ module uaru_long_prefix_array
     input logic [AddrW-1:0] lookup_array_addr_s7,
     input maint_head_t fabric_ram_head,
     input init_bus_t fabric_ram_init,
+    input logic repair_array_write_void,  // the repair write must leave its entry alone
     output maint_done_t array_fabric_done,
     output maint_rsp_t array_fabric_rsp,
     output ecc_event_t array_fabric_ecc,  // maintenance reads only
     output logic array_entry_write,  // a write lands at the end of this cycle
     output logic [LongPrefixIdxW-1:0] array_entry_write_index,
+    output logic array_entry_write_route,  // the write is a route command's
     output logic [Entries-1:0] array_lookup_match_s7,
     output logic [LengthW-1:0] array_lookup_length_s7[Entries],
     output route_res_t array_lookup_result_s7[Entries],
@@ -92,10 +94,12 @@ module uaru_long_prefix_array
   assign maint_index_s5 = LongPrefixIdxW'(head_req.addr);
 
   // A repair whose entry was rewritten since the error was seen is performed
-  // without touching the entry, so it never undoes a newer write. No other
-  // write can land between this decision and the access.
-  assign repair_stale_s5 = (head_req.requester == REQ_REPAIR)
-      && !entry_corr[maint_index_s5] && !entry_uncorr[maint_index_s5];
+  // without touching the entry, so it never undoes a newer write. The repair
+  // unit voids it too while a route command is between its two writes of the
+  // entry, or when a copy was written after the golden read. No other write
+  // can land between this decision and the access.
+  assign repair_stale_s5 = (head_req.requester == REQ_REPAIR) && (repair_array_write_void
+      || (!entry_corr[maint_index_s5] && !entry_uncorr[maint_index_s5]));
 
   assign maint_write_s5 = perform_s5 && head_req.write && maint_in_range_s5 && !repair_stale_s5;
 
@@ -181,6 +185,7 @@ module uaru_long_prefix_array
       : write_check_encoded_s5;
 
   logic                      write_s6;
+  logic                      write_route_s6;
   logic [LongPrefixIdxW-1:0] write_index_s6;
   logic [   LongPrefixW-1:0] write_data_s6;
   logic [        CheckW-1:0] write_check_s6;
@@ -192,6 +197,7 @@ module uaru_long_prefix_array
 
   always_ff @(posedge clk) begin
     if (write_next_s5) begin
+      write_route_s6 <= maint_write_s5 && (head_req.requester == REQ_ROUTE);
       write_index_s6 <= write_index_s5;
       write_data_s6  <= write_data_s5;
       write_check_s6 <= write_check_s5;
@@ -200,6 +206,7 @@ module uaru_long_prefix_array
 
   assign array_entry_write = write_s6;
   assign array_entry_write_index = write_index_s6;
+  assign array_entry_write_route = write_s6 && write_route_s6;
 
   // Each entry is a register of its own, so synthesis never sees a memory
   for (genvar e = 0; e < Entries; e++) begin : g_entry

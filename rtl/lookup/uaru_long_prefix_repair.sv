@@ -16,8 +16,11 @@ module uaru_long_prefix_repair
     // performed writes of either copy
     input logic array_entry_write,
     input logic [LongPrefixIdxW-1:0] array_entry_write_index,
+    input logic array_entry_write_route,
     input logic golden_entry_write,
     input logic [LongPrefixIdxW-1:0] golden_entry_write_index,
+    input logic golden_entry_write_route,
+    output logic repair_array_write_void,
     // requester port
     output logic repair_fabric_req_valid,
     output maint_req_t repair_fabric_req,
@@ -59,6 +62,30 @@ module uaru_long_prefix_repair
           blocked[e] <= 1'b1;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COMMAND MARKS
+  // ---------------------------------------------------------------------------
+  // An entry is marked from a route command's golden write to its array write,
+  // the commit, so a repair never shows the new golden word before the commit.
+  logic [Entries-1:0] marked;
+  logic [Entries-1:0] mark_set;
+  logic [Entries-1:0] mark_clear;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      mark_set[e]   = golden_entry_write_route && (golden_entry_write_index == LongPrefixIdxW'(e));
+      mark_clear[e] = array_entry_write_route && (array_entry_write_index == LongPrefixIdxW'(e));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked <= '0;
+    end else if (golden_entry_write_route || array_entry_write_route) begin
+      marked <= (marked & ~mark_clear) | mark_set;
     end
   end
 
@@ -181,6 +208,33 @@ module uaru_long_prefix_repair
     if ((state_q == REPAIR_READ_WAIT) && rsp_mine)
       golden_q <= fabric_req_rsp.rdata[LongPrefixW-1:0];
   end
+
+  // ---------------------------------------------------------------------------
+  // WRITE VOID
+  // ---------------------------------------------------------------------------
+  // The golden response comes two cycles after its access, and accesses are at
+  // least three cycles apart, so every write seen after the response was
+  // performed after the read. The mark of the entry is taken with the response
+  // and held by any later write, which also covers a command that writes both
+  // copies between the read and the repair write.
+  logic read_done;
+  logic entry_written;
+  logic void_q;
+
+  assign read_done = (state_q == REPAIR_READ_WAIT) && rsp_mine;
+  assign entry_written = ((state_q == REPAIR_WRITE_POST) || (state_q == REPAIR_WRITE_WAIT))
+      && ((array_entry_write && (array_entry_write_index == entry_q))
+      || (golden_entry_write && (golden_entry_write_index == entry_q)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      void_q <= 1'b0;
+    end else if (read_done || entry_written) begin
+      void_q <= read_done ? marked[entry_q] : 1'b1;
+    end
+  end
+
+  assign repair_array_write_void = void_q;
 
   // ---------------------------------------------------------------------------
   // REQUEST

@@ -249,9 +249,9 @@ module uaru_route_lp
   // REQUESTS
   // ---------------------------------------------------------------------------
   // The golden copy is written before the compare array entry, which commits,
-  // for every opcode. A repair that reloads the entry between the two writes
-  // then shows the change a few bubbles early but never brings back an old
-  // route.
+  // for every opcode. The long-prefix unit voids a repair write that meets
+  // the entry between the two, so a repair neither shows the change early nor
+  // brings back an old route.
   always_ff @(posedge clk) begin
     if (probe_post) begin
       lp_fabric_req <= '0;
