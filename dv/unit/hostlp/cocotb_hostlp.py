@@ -127,6 +127,11 @@ class Bench:
         self.repair_reads_posted = []
         self.repair_writes_posted = []
         self.repair_writes_dropped = 0
+        self.repair_writes_voided = 0  # by a mark or a write since the golden read
+        self.marked = set()  # entries between a route golden write and its array write
+        self.repair_read = None  # [entry, golden codeword read, written since]
+        self.route_writes = []  # (memory, entry, bubble key_num) of performed route writes
+        self.lp_seen = []  # (key_num, vrf, dst_addr, long-prefix record) of every IPv6 key
         self.checked_keys = 0
         self.coverage = Counter()
         self.lp_events = 0
@@ -206,8 +211,11 @@ class Bench:
         assert not req["raw"] and not req["commit"] and not req["clear"] and not req["flip"]
         if req["write"]:
             assert req["mem"] == MEM_LP_ARRAY, f"cycle {self.cycle}: repair write to memory {req['mem']}"
-            # The write carries the golden word as the model read it back
-            golden, _, _, bad = secded.decode(*self.perform_state.read(MEM_LP_GOLDEN, req["addr"]), LONG_PREFIX_BITS)
+            # The write carries the golden word as its read found it
+            assert self.repair_read is not None and self.repair_read[0] == req["addr"], (
+                f"cycle {self.cycle}: repair write of entry {req['addr']} without its golden read"
+            )
+            golden, _, _, bad = secded.decode(*self.repair_read[1], LONG_PREFIX_BITS)
             assert not bad, f"cycle {self.cycle}: repair write after an uncorrectable golden read"
             assert req["wdata"] == golden, f"cycle {self.cycle}: repair writes {req['wdata']:#x}, golden {golden:#x}"
             self.repair_writes_posted.append((self.cycle, req["addr"]))
@@ -230,14 +238,30 @@ class Bench:
             data = req["wdata"] & ((1 << width) - 1)
             check = req["wcheck"] & ((1 << secded.check_bits(width)) - 1) if req["raw"] else secded.encode(data, width)
             op = (req["mem"], req["addr"], data, check)
-            if requester == REQ_REPAIR and not self.perform_state.has_error(MEM_LP_ARRAY, req["addr"]):
-                op = None
-                self.repair_writes_dropped += 1
+            if requester == REQ_REPAIR:
+                if not self.perform_state.has_error(MEM_LP_ARRAY, req["addr"]):
+                    op = None
+                    self.repair_writes_dropped += 1
+                elif req["addr"] in self.marked or self.repair_read[2]:
+                    op = None
+                    self.repair_writes_voided += 1
             if op is not None:
                 self.perform_state.apply(op)
                 self.unblock(req["mem"], req["addr"])
+                if req["mem"] in (MEM_LP_ARRAY, MEM_LP_GOLDEN) and self.repair_read is not None \
+                        and self.repair_read[0] == req["addr"]:
+                    self.repair_read[2] = True
+            if requester == REQ_ROUTE and req["mem"] == MEM_LP_GOLDEN:
+                self.marked.add(req["addr"])
+            if requester == REQ_ROUTE and req["mem"] == MEM_LP_ARRAY:
+                self.marked.discard(req["addr"])
+            if requester == REQ_ROUTE and req["mem"] in (MEM_LP_ARRAY, MEM_LP_GOLDEN):
+                self.route_writes.append((req["mem"], req["addr"], fields["key_num"]))
         else:
-            self.reads.append((requester, req, self.perform_state.read(req["mem"], req["addr"])))
+            word = self.perform_state.read(req["mem"], req["addr"])
+            self.reads.append((requester, req, word))
+            if requester == REQ_REPAIR:
+                self.repair_read = [req["addr"], word, False]
         self.ops.append((fields["key_num"], op))
 
     def unblock(self, mem, addr):
@@ -362,6 +386,7 @@ class Bench:
         if lp_record is not None:
             got = TABLE_MATCH.unpack(dut.lp_result_match.value)
             got = (got["error"], got["hit"], got["length"], got["result"])
+            self.lp_seen.append((key_num, key["vrf"], key["dst_addr"], got))
             # Under an uncorrectable entry only the error counts, because the route result
             # stage then takes the host hit or gives LOOKUP_ERROR
             if lp_record[0]:
@@ -718,6 +743,80 @@ async def long_prefix_errors_repaired(dut):
 
 
 @cocotb.test()
+async def long_prefix_repair_waits_for_commit(dut):
+    """An uncorrectable entry that a route command rewrites stays broken for every key below the
+    command's commit point, whichever way the repair meets the command's golden and array writes,
+    and no key from the commit point on sees the old entry."""
+    rng = random.Random(2718)
+    bench = await start(dut, rng)
+    tables = Tables(rng)
+    await load_tables(bench, tables, 40, ENTRIES)
+    await run_keys(bench, tables, 200)
+
+    orders = ["golden write before the repair", "repair read before the golden write",
+              "both writes and a new error before the repair write"]
+    for order, index in zip(orders, rng.sample(range(ENTRIES), len(orders))):
+        vrf, length, prefix, old_result = tables.lp[index]
+        old_word = lp_entry(vrf, length, prefix, old_result)
+        new_result = old_result ^ (1 + rng.getrandbits(15))
+        new_word = lp_entry(vrf, length, prefix, new_result)
+        plant(bench, MEM_LP_ARRAY, index, old_word, [7, 150])
+        await bench.drain()
+        voided_before = bench.repair_writes_voided
+        writes_before = len(bench.route_writes)
+        aimed = set()
+
+        async def send_aimed(cycles):
+            for _ in range(cycles):
+                key = {"tag": rng.getrandbits(16), "family": 1, "vrf": vrf, "flow_hash": rng.getrandbits(32),
+                       "pkt_len": rng.getrandbits(16), "route_enable": 1,
+                       "dst_addr": prefix | rng.getrandbits(128 - length)}
+                if await bench.step(key):
+                    aimed.add(bench.key_num - 1)
+
+        if order == orders[0]:
+            # No key meets the error until the golden write is performed
+            bench.post(MEM_LP_GOLDEN, index, True, new_word)
+            await bench.drain()
+            await send_aimed(150)
+            bench.post(MEM_LP_ARRAY, index, True, new_word)
+        else:
+            reads_before = len(bench.repair_reads_posted)
+            for _ in range(200):
+                if len(bench.repair_reads_posted) > reads_before:
+                    break
+                await send_aimed(1)
+            assert len(bench.repair_reads_posted) > reads_before, f"{order}: no repair started"
+            bench.post(MEM_LP_GOLDEN, index, True, new_word)
+            if order == orders[2]:
+                bench.post(MEM_LP_ARRAY, index, True, new_word)
+                plant(bench, MEM_LP_ARRAY, index, new_word, [3, 90])
+            else:
+                await send_aimed(150)
+                bench.post(MEM_LP_ARRAY, index, True, new_word)
+        await send_aimed(300)
+        await bench.drain()
+        tables.lp[index] = (vrf, length, prefix, new_result)
+
+        writes = [write for write in bench.route_writes[writes_before:] if write[1] == index]
+        golden_point = next(key_num for mem, _, key_num in writes if mem == MEM_LP_GOLDEN)
+        commit_point = next(key_num for mem, _, key_num in writes if mem == MEM_LP_ARRAY)
+        seen = [(key_num, record) for key_num, _, _, record in bench.lp_seen if key_num in aimed]
+        window = [record for key_num, record in seen if golden_point <= key_num < commit_point]
+        after = [record for key_num, record in seen if key_num >= commit_point]
+        dut._log.info("%s: entry %d, %d repair writes voided, %d keys in the window, %d after", order, index,
+                      bench.repair_writes_voided - voided_before, len(window), len(after))
+        assert bench.repair_writes_voided > voided_before, f"{order}: no repair write met the command"
+        assert window or order == orders[2], f"{order}: no key between the golden write and the commit"
+        assert all(record[0] for record in window), f"{order}: a key below the commit point saw an entry"
+        assert not any(not record[0] and record[1] and record[2] == length and record[3] == old_result
+                       for record in after), f"{order}: the old entry came back after the commit"
+        assert any(not record[0] and record[1] and record[2] == length and record[3] == new_result
+                   for record in after), f"{order}: the new entry never seen"
+        assert not bench.perform_state.has_error(MEM_LP_ARRAY, index), f"{order}: entry left broken"
+
+
+@cocotb.test()
 async def host_errors(dut):
     """A single-bit error in a host slot is corrected with its event, a double-bit error
     gives LOOKUP_ERROR to every key that reads the bucket, host hit or not."""
@@ -781,6 +880,8 @@ async def reset_in_traffic(dut):
     bench.key_view = Memory()
     bench.key_view.words = dict(bench.perform_state.words)
     bench.blocked_changes = []
+    bench.marked = set()
+    bench.repair_read = None
     assert not int(dut.repair_intake_pending.value), "repair pending through reset"
     key = {"tag": 1, "family": 1, "vrf": vrf, "dst_addr": prefix, "flow_hash": 2, "pkt_len": 3, "route_enable": 1}
     checked = bench.checked_keys

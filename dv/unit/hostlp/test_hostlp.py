@@ -1,6 +1,7 @@
 from hostlp_runner import run
 
-SMALL = ["lookups_match_model", "maintenance_reads_and_updates", "long_prefix_errors_repaired", "host_errors",
+SMALL = ["lookups_match_model", "maintenance_reads_and_updates", "long_prefix_errors_repaired",
+         "long_prefix_repair_waits_for_commit", "host_errors",
          "reset_in_traffic"]
 
 
