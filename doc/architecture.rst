@@ -717,13 +717,49 @@ when the access is decided, so it cannot overwrite a newer write. An entry whose
 uncorrectable is blocked from reports and repairs until either copy is written, so one bad pair does
 not request bubbles forever.
 
-A known limit of this scheme:
+The repair must also keep out of a route command's way, because the command writes the golden copy
+first and the array entry, its commit, last. We keep two more things in the repair unit:
 
-- The repair copies the golden word. If a command has written the golden copy of an entry and its
-  array write is still waiting, and the old array word breaks in that window, the repair reads the
-  new golden word. Should the repair write be performed before the command's array write, keys see
-  the new entry a few bubbles before the command's commit point. It takes an error in the one entry
-  that is being rewritten.
+- A mark per entry (128 flops), set by a route golden write and cleared by a route array write of
+  that entry. Both are seen as performed accesses at stage 6, so the vector is written at one index
+  per cycle.
+- A void flop for the entry being repaired. It takes the entry's mark when the golden response
+  returns and is set by any later write of either copy of the entry.
+
+The array drops a repair write while the void flop is set. Accesses are at least three cycles
+apart and the golden response comes two cycles after its read, so every write seen after the
+response was performed after the read, and the flop is settled a cycle before the repair write is
+decided. The mark is read through a registered 128-to-1 select, which adds no path across the
+entries in the cycle of the decision.
+
+The orderings of a repair (golden read R, array write W) against a command (golden write G, array
+write A) then come out as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Repair write
+     - Keys below A
+   * - R W G A
+     - writes the old golden word
+     - old entry after W
+   * - R G W A
+     - void, G came after R
+     - broken entry
+   * - G R W A
+     - void, the entry is marked
+     - broken entry
+   * - R G A W, G R A W
+     - void, A came after R (and the entry holds no error)
+     - broken entry
+   * - G A R W
+     - writes the new golden word if the entry broke again
+     - not affected
+
+A voided repair ends, and the next key that meets the error starts a new one, so an entry marked
+for a short while costs a few repair reads but never a stuck error. Without the void flop the order
+R G A W with a second error planted after A would write the old entry back after the commit.
 
 Rules for the units not built yet
 ---------------------------------

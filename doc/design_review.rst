@@ -7,8 +7,8 @@ plan (ordinary operation, limits and errors, budgets) and reported only faults t
 shows. DR-01 to DR-12 are the findings of the design review of the plan, and a second round on the
 fixed plan added DR-13 to DR-17. DR-18 to DR-20 came from reviews of the RTL, and DR-21 to DR-24
 from building the host table, the ACL and the scrubber. CR-01 to CR-08 came from a code review of
-the feature-complete block, of which CR-01 and CR-02 restate DR-19 and DR-20. This note keeps the
-result.
+the feature-complete block, of which CR-01 and CR-02 restate DR-19 and DR-20, and CR-09 from
+closing the long-prefix repair rule. This note keeps the result.
 The fixes are those of the specification (the interface specification and the architecture note),
 and the last column names the test that covers each one, or says plainly that there is none.
 
@@ -233,7 +233,7 @@ Findings
        back for good.
      - Data corruption
      - Every long-prefix command writes the golden copy first and the array last, and the array write
-       is the commit. The remaining early-visibility case is in the README.
+       is the commit. A repair write between the two is voided (CR-09).
      - ``dv/unit/cuckoo`` ``test_long_prefix`` checks the write order of every command.
    * - DR-23
      - Found while building the leaf matcher. A double-bit word in a lane that holds none of the
@@ -311,6 +311,17 @@ Findings
      - Data corruption
      - Not fixed yet. The outcomes are not specified, and the case is in the README known issues.
      - None yet.
+   * - CR-09
+     - A long-prefix entry breaks after a route command has written the new golden word and before
+       its array write. The repair reloads the new word, so keys below the commit point see the
+       command. With the repair's golden read ahead of the command and a second error planted after
+       the commit, the repair would write the old entry back after the commit.
+     - Ordering, data corruption
+     - The repair unit marks an entry from a route golden write to the route array write, and voids
+       a repair write to a marked entry or to an entry with either copy written since the repair's
+       golden read. Keys below the commit point keep seeing the broken entry.
+     - ``dv/unit/hostlp`` ``long_prefix_repair_waits_for_commit`` (three orders), and two assertions
+       in the long-prefix checker.
 
 Results
 -------

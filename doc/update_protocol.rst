@@ -301,9 +301,9 @@ bench measured 118 clocks for an insert against 16 entries in use, with a few ex
 the test plan, and the average stays far inside the 1,600-clock budget.
 
 Every long-prefix change writes the golden copy first and the compare array entry, the commit,
-last. A repair reload of the entry between the two writes then takes the new golden word and shows
-the change a few bubbles before its commit point. The other order would let such a reload bring
-back the old entry after the commit, for good.
+last. The other order would let a repair reload between the two writes bring back the old entry
+after the commit, for good. A repair write that meets the entry between the two writes is voided,
+so the repair never shows the change before its commit point either.
 
 
 Each trie bank from level 2 and the route result memory has one

@@ -223,7 +223,8 @@ Tests
        completes OK, and every table is loaded again and checked under traffic
 
 Every new unit also has its own testbench against a Python model written from the specification:
-``dv/unit/hostlp`` (host and long-prefix lookup and repair), ``dv/unit/cuckoo`` (the host and
+``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
+command between its golden and array writes), ``dv/unit/cuckoo`` (the host and
 long-prefix update engines against a cuckoo model, fill to failure, move limit, bucket budget,
 abort between moves), ``dv/unit/aclwalk`` (walker, version switch and ACL command checks),
 ``dv/unit/aclleaf`` (rule compares, ties, every slot mask, lane errors), ``dv/unit/stats`` (same

@@ -127,10 +127,6 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 - `test_top_hostlp::test_hostlp[test_hostlp_repair]` fails and is marked as an expected failure: its
   own model subclass and the reference model disagree on when a repaired long-prefix entry matches
   again. The repair itself is checked by `test_unit_fault[long_prefix_errors]` and `dv/unit/hostlp`.
-- A long-prefix entry that turns uncorrectable between the golden-copy write and the array write of a
-  route command is repaired from the new golden word, so its keys can see the change a few bubbles
-  before the commit point. The repair handles one entry at a time, and each key reports only the
-  lowest broken entry, so the error counters count keys rather than entries.
 - An entry planted in the long-prefix array with MEM_WRITE is not in the engine's free-entry bitmap,
   so a later insert may take its index. A leaf row beyond the rule rows, planted with MEM_WRITE,
   aliases a row in range.
