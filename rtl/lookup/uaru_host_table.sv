@@ -14,8 +14,8 @@ module uaru_host_table
     output maint_done_t  host_fabric_done,
     output maint_rsp_t   host_fabric_rsp,
     output ecc_event_t   host_fabric_ecc      [HostBanks],
-    output logic         host_result_valid_s37,
-    output table_match_t host_result_match_s37
+    output logic         host_result_valid_s39,
+    output table_match_t host_result_match_s39
 );
 
   localparam int unsigned StageIn = StageIntakeOut;  // 4
@@ -247,8 +247,8 @@ module uaru_host_table
       .rst_n                (rst_n),
       .match_delay_valid_in (lookup_s13),
       .match_delay_match_in (match_s13),
-      .delay_match_valid_out(host_result_valid_s37),
-      .delay_match_match_out(host_result_match_s37)
+      .delay_match_valid_out(host_result_valid_s39),
+      .delay_match_match_out(host_result_match_s39)
   );
 
 endmodule

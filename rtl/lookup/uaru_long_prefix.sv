@@ -20,8 +20,8 @@ module uaru_long_prefix
     input  maint_perf_t  fabric_req_perf,
     input  maint_rsp_t   fabric_req_rsp,
     output logic         repair_intake_pending,
-    output logic         lp_result_valid_s37,
-    output table_match_t lp_result_match_s37
+    output logic         lp_result_valid_s39,
+    output table_match_t lp_result_match_s39
 );
 
   localparam int unsigned Entries = LongPrefixEntries;
@@ -235,8 +235,8 @@ module uaru_long_prefix
       .rst_n                (rst_n),
       .match_delay_valid_in (select_valid),
       .match_delay_match_in (select_match),
-      .delay_match_valid_out(lp_result_valid_s37),
-      .delay_match_match_out(lp_result_match_s37)
+      .delay_match_valid_out(lp_result_valid_s39),
+      .delay_match_match_out(lp_result_match_s39)
   );
 
 endmodule

@@ -186,8 +186,8 @@ module uaru_route_lookup
       .host_fabric_done     (host_route_done),
       .host_fabric_rsp      (host_route_rsp),
       .host_fabric_ecc      (hostlp_fabric_ecc[0:HostBanks-1]),
-      .host_result_valid_s37(host_result_valid_s39),
-      .host_result_match_s37(host_result_match_s39)
+      .host_result_valid_s39(host_result_valid_s39),
+      .host_result_match_s39(host_result_match_s39)
   );
 
   // ---------------------------------------------------------------------------
@@ -213,8 +213,8 @@ module uaru_route_lookup
       .fabric_req_perf        (fabric_req_perf),
       .fabric_req_rsp         (fabric_req_rsp),
       .repair_intake_pending  (repair_intake_pending),
-      .lp_result_valid_s37    (lp_result_valid_s39),
-      .lp_result_match_s37    (lp_result_match_s39)
+      .lp_result_valid_s39    (lp_result_valid_s39),
+      .lp_result_match_s39    (lp_result_match_s39)
   );
 
   // ---------------------------------------------------------------------------

@@ -13,8 +13,8 @@ module uaru_host_table_sva
     input logic         lookup_s9,
     input slot_t        slot_s9,
     input logic         bucket_valid_s9,
-    input logic         host_result_valid_s37,
-    input table_match_t host_result_match_s37
+    input logic         host_result_valid_s39,
+    input table_match_t host_result_match_s39
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -50,15 +50,15 @@ module uaru_host_table_sva
 
   // MATCH
   assert property (@(posedge clk) disable iff (!rst_n)
-    warm == WarmW'(Delay) |-> host_result_valid_s37 == sent[Delay-1]);
+    warm == WarmW'(Delay) |-> host_result_valid_s39 == sent[Delay-1]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_result_valid_s37 && host_result_match_s37.error |-> !host_result_match_s37.hit);
+    host_result_valid_s39 && host_result_match_s39.error |-> !host_result_match_s39.hit);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_result_valid_s37 && host_result_match_s37.hit
-      |-> host_result_match_s37.length == PrefixLenW'(Ipv4W)
-      || host_result_match_s37.length == PrefixLenW'(AddrW));
+    host_result_valid_s39 && host_result_match_s39.hit
+      |-> host_result_match_s39.length == PrefixLenW'(Ipv4W)
+      || host_result_match_s39.length == PrefixLenW'(AddrW));
 
 endmodule
 
@@ -70,6 +70,6 @@ bind uaru_host_table uaru_host_table_sva u_uaru_host_table_sva (
     .lookup_s9            (lookup_s9),
     .slot_s9              (slot_s9),
     .bucket_valid_s9      (bucket_valid_q[StageAddr]),
-    .host_result_valid_s37(host_result_valid_s37),
-    .host_result_match_s37(host_result_match_s37)
+    .host_result_valid_s39(host_result_valid_s39),
+    .host_result_match_s39(host_result_match_s39)
 );

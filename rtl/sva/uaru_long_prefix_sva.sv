@@ -21,8 +21,8 @@ module uaru_long_prefix_sva
     input maint_req_t                        repair_fabric_req,
     input logic                              fabric_repair_req_ready,
     input logic                              repair_intake_pending,
-    input logic                              lp_result_valid_s37,
-    input table_match_t                      lp_result_match_s37
+    input logic                              lp_result_valid_s39,
+    input table_match_t                      lp_result_match_s39
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -131,11 +131,11 @@ module uaru_long_prefix_sva
 
   // MATCH
   assert property (@(posedge clk) disable iff (!rst_n)
-    warm == WarmW'(Delay) |-> lp_result_valid_s37 == sent[Delay-1]);
+    warm == WarmW'(Delay) |-> lp_result_valid_s39 == sent[Delay-1]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    lp_result_valid_s37 && lp_result_match_s37.hit
-      |-> lp_result_match_s37.length > 8'd64 && lp_result_match_s37.length < 8'd128);
+    lp_result_valid_s39 && lp_result_match_s39.hit
+      |-> lp_result_match_s39.length > 8'd64 && lp_result_match_s39.length < 8'd128);
 
 endmodule
 
@@ -155,6 +155,6 @@ bind uaru_long_prefix uaru_long_prefix_sva u_uaru_long_prefix_sva (
     .repair_fabric_req      (repair_fabric_req),
     .fabric_repair_req_ready(fabric_repair_req_ready),
     .repair_intake_pending  (repair_intake_pending),
-    .lp_result_valid_s37    (lp_result_valid_s37),
-    .lp_result_match_s37    (lp_result_match_s37)
+    .lp_result_valid_s39    (lp_result_valid_s39),
+    .lp_result_match_s39    (lp_result_match_s39)
 );

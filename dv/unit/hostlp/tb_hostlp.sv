@@ -117,8 +117,8 @@ module tb_hostlp
       .host_fabric_done     (host_fabric_done),
       .host_fabric_rsp      (host_fabric_rsp),
       .host_fabric_ecc      (hostlp_fabric_ecc[0:HostBanks-1]),
-      .host_result_valid_s37(host_result_valid),
-      .host_result_match_s37(host_result_match)
+      .host_result_valid_s39(host_result_valid),
+      .host_result_match_s39(host_result_match)
   );
 
   uaru_long_prefix u_long_prefix (
@@ -136,8 +136,8 @@ module tb_hostlp
       .fabric_req_perf        (fabric_req_perf),
       .fabric_req_rsp         (fabric_req_rsp),
       .repair_intake_pending  (repair_intake_pending),
-      .lp_result_valid_s37    (lp_result_valid),
-      .lp_result_match_s37    (lp_result_match)
+      .lp_result_valid_s39    (lp_result_valid),
+      .lp_result_match_s39    (lp_result_match)
   );
 
 endmodule
