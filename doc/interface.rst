@@ -206,8 +206,8 @@ merge in the ACL section, which runs ahead of these steps.
 1. ``route_enable`` clear in the key's profile gives ``BYPASS`` with source none and zero next-hop
    fields.
 2. An uncorrectable memory error on a table read in the key's path gives ``LOOKUP_ERROR`` with
-   source none and zero next-hop fields, as the table of reads below lists. A key never leaves with
-   a wrong next hop.
+   source none and zero next-hop fields, as the table of reads below lists, and so does a pointer
+   beyond its table (see Pointers beyond a table). A key never leaves with a wrong next hop.
 3. Otherwise the longest prefix of the key's VRF and family that covers ``dst_addr`` is the route.
    Precedence is host table, then long-prefix table, then the trie, then the /0 route, and among trie
    routes the longest wins. No route gives ``NO_ROUTE`` with source none and zero next-hop fields.
@@ -247,8 +247,64 @@ A corrected read never changes a result.
 
 ``flow_hash`` and ``tag`` are valid in every result. ``match_len`` is valid with ``FORWARD`` and with
 ``NO_ROUTE`` from an empty group, and is 0 with every other status. ``NO_ROUTE`` from an empty group
-has zero next-hop fields. A route whose index or member slot lies beyond its table is a host
-programming error, and its result is not specified.
+has zero next-hop fields.
+
+Pointers beyond a table
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A table word that names a word of another table is checked against that table's depth before the
+key uses it, so a pointer is never taken modulo the depth. The commands refuse such words (see
+Command checks and ACL commands), so they can only be placed with MEM_WRITE. A route result is
+valid when its kind is 0 and its index is below the next-hop depth (65,536, or 1,024 in the small
+build), or its kind is 1 and its index is below the group depth (4,096, or 128 in the small
+build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pointer
+     - Out of range when
+     - Gives LOOKUP_ERROR
+   * - Child of a trie root or node word: ``child_base`` plus the ``ext_bitmap`` bits set below
+       the key's chunk
+     - At or above the depth of the next level's bank
+     - Always, when the node word was read clean, its ``ext_bitmap`` bit of the key's chunk is set
+       and the level is not the family's last (6 for IPv4, 11 for IPv6)
+   * - Result word of a trie match: ``result_base`` + rank / 4
+     - At or above the route result depth
+     - Only when the trie decides the route, as for the result word read
+   * - Route result of a host slot, a long-prefix entry, a trie result lane, a root's /0 route or
+       an ACL redirect target
+     - Not valid (kind 2 or 3, or the index at or above its table's depth)
+     - When the merge uses it, that is when it decides the route of a key with ``route_enable``
+       set that is neither denied nor redirected, or it is the target of the key's redirect
+   * - ECMP group: ``slot_base`` + ``slot_count``
+     - Above the member slot depth (65,536, or 2,048 in the small build), with ``slot_count``
+       nonzero
+     - When the group is read
+   * - Member slot: next-hop index
+     - At or above the next-hop depth
+     - When the member slot is read
+   * - ACL internal node (root or levels 2 to 8), its child block
+     - See Tree walk
+     - When the walk reads the node
+   * - ACL leaf: ``row``
+     - At or above the row count (2,048, or 128 in the small build)
+     - When the walk reads the leaf
+   * - ACL rule that wins the leaf, with ``count`` set: ``rule_id``
+     - At or above the rule counter depth (16,384, or 256 in the small build)
+     - When the rule wins
+
+The key's result is LOOKUP_ERROR with zero fields apart from ``status``, ``tag`` and
+``flow_hash``, as for an uncorrectable read at the same place, and it is not counted. No word is
+read through the pointer for the key, with one exception: the result word address of a trie match
+is formed in the cycle of its read, so that word is read and discarded. An out-of-range pointer
+raises no error event. It is not counted in ``ECC_UNCORRECTABLE``, takes no error log entry and
+sets no ``IRQ_STATUS`` bit, and neither does an error in a word that it would have aliased. A
+group word with ``slot_count`` above 4,096 is used as stored in the member slot formula.
+
+In the full-size build a next-hop index, a member slot next-hop index, a leaf row and a rule id
+cannot exceed their tables, because each field is exactly as wide as its table's address.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -384,10 +440,13 @@ whose ``tlast`` does not arrive on exactly that beat, or whose opcode is unknown
 BAD_COMMAND. The block then discards beats up to and including the next ``tlast`` and takes the beat
 after it as a new header. Other BAD_COMMAND cases:
 
-- ROUTE_*: an IPv4 length above 32, an IPv6 length above 128, or a route result of kind 2 or 3
-  (ROUTE_ADD and ROUTE_MOD).
-- NH_WRITE, ECMP_GROUP, ECMP_MEMBER: an index at or above the table's depth, or a ``slot_count``
-  above 4,096.
+- ROUTE_*: an IPv4 length above 32, an IPv6 length above 128, or a route result that is not valid
+  (ROUTE_ADD and ROUTE_MOD). A valid route result is defined in Pointers beyond a table.
+- NH_WRITE, ECMP_GROUP, ECMP_MEMBER: an index at or above the table's depth.
+- ECMP_GROUP: a ``slot_count`` above 4,096, or ``slot_base + slot_count`` above the member slot
+  depth.
+- ECMP_MEMBER: a next-hop index at or above the next-hop depth.
+- ACL_NODE, ACL_ROOT, ACL_RULE: see ACL commands.
 - MEM_READ, MEM_WRITE: a memory id that names no built memory, or an address at or above its depth.
 - MEM_INJECT: see Scrubber and error injection.
 
@@ -500,13 +559,73 @@ Requests that meet
   after the command, as its number and the commit point say.
 - Two commands that touch the same word (for example two ROUTE_MOD of routes sharing a result word):
   they take effect in command order, and the later one reads the earlier one's data.
-- A MEM_WRITE to a word that a route command also writes: command order decides. MEM_WRITE changes no
-  allocator state, so it can corrupt a table that the route engine manages. It is meant for repair
-  and tests.
+- A MEM_WRITE to a word that a route command also writes: command order decides. The outcome of a
+  MEM_WRITE into a table that an engine manages is given below.
 - A CSR write of a profile while keys flow: a key uses either the old or the new profile, and keys
   accepted after the write's response see the new one.
 - Several memory errors in one cycle: all are counted, and each error log takes one entry per cycle
   (see the error log).
+
+MEM_WRITE into managed tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+MEM_WRITE stores one word and changes no other state. Keys numbered at or above its commit point
+see the word, and a pointer in it is checked as Pointers beyond a table says. It is meant for
+repair and tests, and it does not keep the books of the engine that owns the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - What keys see
+     - What later commands do
+     - State left unchanged
+   * - Trie roots, trie levels 2 to 11, route results (ids 0 to 11)
+     - The word as written
+     - Route commands read trie and result words as stored and trust them. A word in a block that
+       the allocator holds free is not reached by keys, because the insert that is given the
+       block writes every word that its node points to before its commit. A word in a block in use is followed by every route command of that VRF
+       and family whose walk or copy reads it, which can copy it into new blocks or free blocks
+       that were never allocated. From then on the trie and the allocators are not consistent, and
+       the outcome of later route commands of that VRF and family is not specified. The host must
+       restore the word before it sends such a command.
+     - Allocators, reclamation queue, ``ALLOC_FREE``
+   * - Host table slots (ids 15 to 22)
+     - A valid slot is found by every key whose own two buckets include it and whose family, VRF
+       and address it holds, exactly like a route that an insert placed there
+     - Route commands read it like any slot. ROUTE_ADD of its route completes EXISTS, ROUTE_DEL
+       clears it and ROUTE_MOD rewrites it, when it lies in one of the route's two buckets. An
+       insert treats a valid slot as taken and may move it, by the buckets of its own family, VRF
+       and address, like any other route.
+     - ``HOST_ROUTES`` and ``CUCKOO_MOVES`` (a later ROUTE_DEL of a planted route still decrements
+       ``HOST_ROUTES``)
+   * - Long-prefix compare array (id 24)
+     - The entry as written, from the commit point on
+     - Commands read the golden copy only, and only of entries in use. An entry written at an
+       index not in use is unknown to them: ROUTE_DEL and ROUTE_MOD of its route complete
+       NOT_FOUND, and the ROUTE_ADD that takes that index as the lowest unused one overwrites both
+       copies. At an index in use, commands act on the route of the golden copy, and their write
+       replaces the planted entry. A repair of the entry after an error reloads the golden copy.
+     - Free-entry bitmap, ``LONG_PREFIX_ROUTES``, the golden copy
+   * - Long-prefix golden copy (id 23)
+     - Nothing, until a repair of the entry reloads the array from it
+     - At an index in use, commands see the planted route: ROUTE_ADD of it completes EXISTS, and
+       ROUTE_DEL and ROUTE_MOD act on it and write both copies. At an index not in use it is
+       ignored, and the ROUTE_ADD that takes the index overwrites it.
+     - Free-entry bitmap, ``LONG_PREFIX_ROUTES``, the compare array
+   * - ACL roots, cut levels 2 to 9, rule lanes (ids 25 to 41)
+     - The word as the ACL command would store it, without the command's format checks
+     - ACL commands are unaffected. The host owns these tables, and no engine keeps state about
+       their words.
+     - Active version bits
+   * - Next hops, ECMP groups, member slots (ids 12 to 14)
+     - The word as NH_WRITE, ECMP_GROUP or ECMP_MEMBER would store it, without their checks
+     - Unaffected
+     - None
+   * - Rule and next-hop counters (ids 42 and 43)
+     - Counting goes on from the written value (see Raw access)
+     - COUNTER_READ returns the written value plus later counts
+     - None
 
 Memories and SECDED
 -------------------
@@ -1049,8 +1168,9 @@ rule's count bit) when a rule matched, and zero otherwise.
      - ``source``
      - Next-hop fields and ``match_len``
      - ``qos`` and rule fields
-   * - An uncorrectable read in the ACL path, a valid root of the other family, or an
-       uncorrectable read in the route path with ``route_enable`` set
+   * - An uncorrectable read or a pointer beyond its table in the ACL path, a valid root of the
+       other family, or an uncorrectable read or a trie child or result word beyond its table in the
+       route path with ``route_enable`` set
      - LOOKUP_ERROR
      - none
      - zero
@@ -1079,9 +1199,9 @@ rule's count bit) when a rule matched, and zero otherwise.
 "The action" is the matched rule's action, or the root's default action without a match. It takes
 part only when the key's profile enables the ACL for the key's family and the root is valid. A key
 without an applied ACL has zero ``qos`` and rule fields and follows the Results steps. A redirect
-applies also when ``route_enable`` is clear or the key has no route. A redirect target of kind 2 or
-3 gives LOOKUP_ERROR, as does an uncorrectable group, member slot or next-hop read made for a
-redirect, and every LOOKUP_ERROR result has zero fields apart from ``status``, ``tag`` and
+applies also when ``route_enable`` is clear or the key has no route. A redirect target that is not a
+valid route result gives LOOKUP_ERROR, as does an out-of-range group or member slot, or an
+uncorrectable group, member slot or next-hop read, made for a redirect, and every LOOKUP_ERROR result has zero fields apart from ``status``, ``tag`` and
 ``flow_hash``. A denied key reads no group, member slot or next-hop word.
 
 Tree walk
@@ -1125,10 +1245,18 @@ walk ends as follows.
    * - Node with an uncorrectable error
      - ends
      - LOOKUP_ERROR
-   * - Internal node (root or levels 2 to 8)
+   * - Internal node (root or levels 2 to 8) whose cut widths add up to more than 8, or whose
+       child block ends beyond the next bank (``child_base + 2^(width0 + width1 + width2)`` above
+       the bank depth)
+     - ends
+     - LOOKUP_ERROR
+   * - Other internal node (root or levels 2 to 8)
      - reads the child in the next level
      -
-   * - Leaf
+   * - Leaf whose row is at or above the row count
+     - ends
+     - LOOKUP_ERROR
+   * - Other leaf
      - ends
      - the leaf's rules, else the root's default action
    * - Empty node, a node of kind 3, or an internal node in level 9
@@ -1136,8 +1264,10 @@ walk ends as follows.
      - the root's default action
 
 A single-bit error in a word read is corrected, and the walk uses the corrected word. Each word
-read is counted and logged as the error log says. The commands refuse kind 3 and internal nodes in
-level 9, so such words can only be placed with MEM_WRITE.
+read is counted and logged as the error log says. The commands refuse kind 3, internal nodes in
+level 9, child blocks beyond the next bank and rows beyond the row count, so such words can only be
+placed with MEM_WRITE. The two LOOKUP_ERROR rows for them raise no error event, and the walk reads
+no word through them (see Pointers beyond a table).
 
 ``ACL_VERSION_LO`` (0x0B8) and ``ACL_VERSION_HI`` (0x0BC) read the active version bits of tables 0
 to 31 and 32 to 63. They reset to 0.
@@ -1179,13 +1309,15 @@ checked. The checks are:
 
 - ACL_NODE: a level outside 2 to 9, a word address at or above the bank depth, or a bad node word.
 - ACL_ROOT with ``valid`` set: a bad node word (the root's family is known), or a default action
-  with ``redirect`` set and a target of kind 2 or 3. A root with ``valid`` clear is written
-  unchecked.
+  with ``redirect`` set and a target that is not a valid route result (see Pointers beyond a
+  table). A root with ``valid`` clear is written unchecked.
 - ACL_RULE: a row at or above the row count (2,048, or 128 in the small build). With family IPv4,
   each of the two rules (``acl_rule4_t``, bits 255:0 and 511:256) whose ``valid`` is set is checked
-  for a source or destination length above 32 and for an action with ``redirect`` set and a target
-  of kind 2 or 3. With family IPv6, the rule in bits 451:0 is checked the same way if valid, with
-  lengths above 128 refused. A rule with ``valid`` clear is not checked.
+  for a source or destination length above 32, for an action with ``redirect`` set and a target
+  that is not a valid route result, and for an action with ``count`` set and a ``rule_id`` at or
+  above the rule counter depth (16,384, or 256 in the small build). With family IPv6, the rule in
+  bits 451:0 is checked the same way if valid, with lengths above 128 refused. A rule with
+  ``valid`` clear is not checked.
 - ACL_SWITCH: none. Every table number from 0 to 63 exists.
 
 A node word is bad when:
@@ -1234,7 +1366,9 @@ Every key's result is counted at stage 53, in key order:
   ``next_hop``.
 - A result with ``acl_hit`` and ``acl_count`` set adds one packet and ``pkt_len`` to the counter of
   its ``rule_id``, whatever its status.
-- The index is taken modulo the memory's depth, which matters only for rule ids in the small build.
+- The index is always below the memory's depth. A winning rule with ``count`` set and a
+  ``rule_id`` beyond the rule counters gives LOOKUP_ERROR instead, and a FORWARD next hop is
+  below the next-hop depth, which equals the next-hop counter depth in both builds.
 - Packets and bytes wrap modulo 2^64, each on its own.
 
 The same counter can be hit by every key in every clock, and every hit is counted once. Counting
