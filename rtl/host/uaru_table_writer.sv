@@ -90,12 +90,13 @@ module uaru_table_writer
         req_next.mem = MEM_ECMP_GROUP;
         req_next.wdata = MaintDataW'(table_cmd.word);
         decode_bad = (32'(table_cmd.index) >= EcmpGroupDepth) ||
-            (group_word.slot_count > MaxSlotCount);
+            (group_word.slot_count > MaxSlotCount) || !ecmp_group_in_range(group_word);
       end
       OP_ECMP_MEMBER: begin
         req_next.mem = MEM_ECMP_MEMBER;
         req_next.wdata = MaintDataW'(table_cmd.word[EcmpMemberW-1:0]);
-        decode_bad = 32'(table_cmd.index) >= EcmpMemberDepth;
+        decode_bad = (32'(table_cmd.index) >= EcmpMemberDepth) ||
+            (32'(table_cmd.word[EcmpMemberW-1:0]) >= NextHopDepth);
       end
       OP_MEM_READ, OP_MEM_WRITE: begin
         req_next.mem = mem_cmd.mem;

@@ -482,6 +482,19 @@ package uaru_pkg;
     logic [NextHopIdxW-1:0]    slot_base;   // 15:0
   } ecmp_group_t;
 
+  // Kinds 2 and 3, and an index beyond its table, name nothing
+  function automatic logic route_res_valid(input route_res_t result);
+    case (result.kind)
+      RES_KIND_NEXT_HOP: return 32'(result.index) < NextHopDepth;
+      RES_KIND_ECMP: return 32'(result.index) < EcmpGroupDepth;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic ecmp_group_in_range(input ecmp_group_t group);
+    return (32'(group.slot_base) + 32'(group.slot_count)) <= EcmpMemberDepth;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // HOST AND LONG-PREFIX TABLE WORDS
   // ---------------------------------------------------------------------------

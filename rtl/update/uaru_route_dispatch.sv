@@ -43,7 +43,7 @@ module uaru_route_dispatch
   /* verilator lint_on UNUSEDSIGNAL */
   logic opcode_bad;
   logic length_bad;
-  logic kind_bad;
+  logic result_bad;
   logic to_host;
   logic to_lp;
   logic [AddrW-1:0] prefix_mask;
@@ -53,13 +53,12 @@ module uaru_route_dispatch
   // ---------------------------------------------------------------------------
   // CHECKS AND TARGET
   // ---------------------------------------------------------------------------
-  // A delete ignores the route result, so only adds and modifies check its kind.
+  // A delete ignores the route result, so only adds and modifies check it.
   assign opcode_bad = cmd_q.opcode != OP_ROUTE_ADD && cmd_q.opcode != OP_ROUTE_DEL &&
       cmd_q.opcode != OP_ROUTE_MOD;
   assign length_bad = (route_cmd.family == FAMILY_IPV4 && route_cmd.length > PrefixLenW'(Ipv4W)) ||
       (route_cmd.family == FAMILY_IPV6 && route_cmd.length > PrefixLenW'(AddrW));
-  assign kind_bad = cmd_q.opcode != OP_ROUTE_DEL && route_cmd.result.kind != RES_KIND_NEXT_HOP &&
-      route_cmd.result.kind != RES_KIND_ECMP;
+  assign result_bad = cmd_q.opcode != OP_ROUTE_DEL && !route_res_valid(route_cmd.result);
 
   assign to_host = (route_cmd.family == FAMILY_IPV4 && route_cmd.length == PrefixLenW'(Ipv4W)) ||
       (route_cmd.family == FAMILY_IPV6 && route_cmd.length == PrefixLenW'(AddrW));
@@ -96,7 +95,7 @@ module uaru_route_dispatch
         DISPATCH_IDLE: if (host_route_cmd_valid && route_host_cmd_ready) state_q <= DISPATCH_CHECK;
 
         DISPATCH_CHECK: begin
-          if (opcode_bad || length_bad || kind_bad) state_q <= DISPATCH_BAD;
+          if (opcode_bad || length_bad || result_bad) state_q <= DISPATCH_BAD;
           else if (to_host || to_lp) state_q <= DISPATCH_WAIT;
           else state_q <= DISPATCH_TRIE;
         end
@@ -126,9 +125,9 @@ module uaru_route_dispatch
   end
 
   assign dispatch_host_start = (state_q == DISPATCH_CHECK) && !opcode_bad && !length_bad &&
-      !kind_bad && to_host;
+      !result_bad && to_host;
   assign dispatch_lp_start = (state_q == DISPATCH_CHECK) && !opcode_bad && !length_bad &&
-      !kind_bad && to_lp;
+      !result_bad && to_lp;
   assign dispatch_control_cmd_valid = state_q == DISPATCH_TRIE;
   assign dispatch_control_cmd = cmd_q;
 

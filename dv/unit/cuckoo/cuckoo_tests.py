@@ -19,6 +19,7 @@ from route_env import (
 # Sizes of the UARU_SIZE_SMALL build
 HOST_BUCKETS = 64
 LP_ENTRIES = 16
+NEXT_HOP_DEPTH = 1024
 MOVE_LIMIT_DEFAULT = 8
 BUDGET_DEFAULT = 64
 
@@ -242,7 +243,7 @@ async def test_fill_to_failure(dut):
     status = ST_OK
     while status != ST_TABLE_FULL:
         family, vrf, addr = random_host_key(rng)
-        status = await bench.host_command(OP_ROUTE_ADD, family, vrf, addr, rng.getrandbits(16))
+        status = await bench.host_command(OP_ROUTE_ADD, family, vrf, addr, rng.randrange(NEXT_HOP_DEPTH))
         inserted += status == ST_OK
     capacity = WAYS * HOST_BUCKETS * SLOTS
     dut._log.info("first TABLE_FULL at %d routes of %d slots, load %.3f, %d moves, "
@@ -252,7 +253,7 @@ async def test_fill_to_failure(dut):
     assert inserted / capacity > 0.85, f"load {inserted / capacity:.3f} at the first failure"
     routes = sorted(bench.host.routes())
     for route in rng.sample(routes, 40):
-        await bench.host_command(OP_ROUTE_MOD, *route, rng.getrandbits(16))
+        await bench.host_command(OP_ROUTE_MOD, *route, rng.randrange(NEXT_HOP_DEPTH))
     rng.shuffle(routes)
     for route in routes:
         await bench.host_command(OP_ROUTE_DEL, *route)
@@ -351,7 +352,7 @@ async def test_moved_routes(dut):
              if route in before and places[0][:3] != before[route][0][:3]]
     assert len(moved) == 4, f"{len(moved)} routes moved"
     for route in moved:
-        await bench.host_command(OP_ROUTE_MOD, *route, rng.getrandbits(16))
+        await bench.host_command(OP_ROUTE_MOD, *route, rng.randrange(NEXT_HOP_DEPTH))
     for route in moved[:2] + [(FAMILY_IPV4, 0, key)]:
         await bench.host_command(OP_ROUTE_DEL, *route)
         assert await bench.host_command(OP_ROUTE_DEL, *route) == ST_NOT_FOUND
@@ -532,19 +533,19 @@ async def test_mixed_tables(dut):
             if host_routes and rng.random() < 0.4:
                 route = rng.choice(host_routes)
                 opcode = OP_ROUTE_DEL if rng.random() < 0.5 else OP_ROUTE_MOD
-                status = await bench.host_command(opcode, *route, rng.getrandbits(16))
+                status = await bench.host_command(opcode, *route, rng.randrange(NEXT_HOP_DEPTH))
                 if opcode == OP_ROUTE_DEL and status == ST_OK:
                     host_routes.remove(route)
             else:
                 route = random_host_key(rng)
-                if await bench.host_command(OP_ROUTE_ADD, *route, rng.getrandbits(16)) == ST_OK:
+                if await bench.host_command(OP_ROUTE_ADD, *route, rng.randrange(NEXT_HOP_DEPTH)) == ST_OK:
                     host_routes.append(route)
             kind = "host"
         else:
             if lp_routes and rng.random() < 0.5:
                 route = rng.choice(lp_routes)
                 opcode = OP_ROUTE_DEL if rng.random() < 0.5 else OP_ROUTE_MOD
-                status = await bench.lp_command(opcode, *route, rng.getrandbits(16))
+                status = await bench.lp_command(opcode, *route, rng.randrange(NEXT_HOP_DEPTH))
                 if opcode == OP_ROUTE_DEL and status == ST_OK:
                     lp_routes.remove(route)
             else:

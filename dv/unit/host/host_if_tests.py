@@ -201,9 +201,11 @@ class Env:
             slot_count = (word >> 16) & mask(13)
             if index >= MEM_DEPTH[MEM_ECMP_GROUP] or slot_count > 4096:
                 return None
+            if (word & 0xFFFF) + slot_count > MEM_DEPTH[MEM_ECMP_MEMBER]:
+                return None
             return dict(base, mem=MEM_ECMP_GROUP)
         if opcode == OP_ECMP_MEMBER:
-            if index >= MEM_DEPTH[MEM_ECMP_MEMBER]:
+            if index >= MEM_DEPTH[MEM_ECMP_MEMBER] or (word & 0xFFFF) >= MEM_DEPTH[MEM_NEXT_HOP]:
                 return None
             return dict(base, mem=MEM_ECMP_MEMBER, wdata=word & 0xFFFF)
         if opcode == OP_SYNC:
@@ -736,7 +738,26 @@ async def test_index_limits(dut):
         await env.send(OP_MEM_READ, tag + 1, mem_payload(mem, depth))
         await env.send(OP_MEM_WRITE, tag + 2, mem_payload(mem, depth, data=1))
         tag += 3
+
+    # Member slots of a group, and the next hop of a member slot, inside their tables
+    members, next_hops = MEM_DEPTH[MEM_ECMP_MEMBER], MEM_DEPTH[MEM_NEXT_HOP]
+    pointers = [
+        (OP_ECMP_GROUP, (2 << 16) | (members - 2), ST_OK),
+        (OP_ECMP_GROUP, (3 << 16) | (members - 2), ST_BAD_COMMAND),
+        (OP_ECMP_GROUP, (1 << 16) | 0xFFFF, ST_BAD_COMMAND),
+        (OP_ECMP_MEMBER, next_hops - 1, ST_OK),
+    ]
+    if next_hops <= 0xFFFF:
+        pointers += [(OP_ECMP_MEMBER, next_hops, ST_BAD_COMMAND),
+                     (OP_ECMP_MEMBER, 0xFFFF, ST_BAD_COMMAND)]
+    first_pointer = tag
+    for opcode, word, _ in pointers:
+        await env.send(opcode, tag, table_payload(1, word))
+        tag += 1
     await env.wait_completions(len(env.sent))
     env.check()
     bad = sum(1 for c in env.monitor.completions if c["status"] == ST_BAD_COMMAND)
     assert bad >= 2 * len(MEM_DEPTH) + 1
+    status = {c["tag"]: c["status"] for c in env.monitor.completions}
+    for number, (opcode, word, want) in enumerate(pointers):
+        assert status[first_pointer + number] == want, f"opcode {opcode:#x} word {word:#x}"

@@ -13,6 +13,13 @@ from route_env import (
 )
 
 CONTEXTS = [(FAMILY_IPV4, 0), (FAMILY_IPV4, 7), (FAMILY_IPV6, 0), (FAMILY_IPV6, 7)]
+NEXT_HOP_DEPTH = 1024  # small build
+GROUP_DEPTH = 128
+
+
+def result_valid(result):
+    kind, index = result >> 16, result & 0xFFFF
+    return (kind == 0 and index < NEXT_HOP_DEPTH) or (kind == 1 and index < GROUP_DEPTH)
 
 
 async def start(dut, seed, **fabric_options):
@@ -28,7 +35,7 @@ async def start(dut, seed, **fabric_options):
 def expected_status(model, opcode, family, vrf, length, prefix, result):
     if (family == FAMILY_IPV4 and length > 32) or (family == FAMILY_IPV6 and length > 128):
         return ST_BAD_COMMAND
-    if opcode != OP_ROUTE_DEL and (result >> 16) > 1:
+    if opcode != OP_ROUTE_DEL and not result_valid(result):
         return ST_BAD_COMMAND
     present = model.key(family, length, prefix) in model.table(family, vrf)
     if opcode == OP_ROUTE_ADD:
@@ -107,7 +114,8 @@ def random_command(rng, model, deep_ipv6=True):
         prefix = random_route(rng, family, length)
     if rng.random() < 0.02:
         length = 0
-    result = (rng.randrange(2) << 16) | rng.getrandbits(16)
+    kind = rng.randrange(2)
+    result = (kind << 16) | rng.randrange(GROUP_DEPTH if kind else NEXT_HOP_DEPTH)
     return opcode, family, vrf, length, prefix, result
 
 
@@ -125,12 +133,29 @@ async def test_default_route(dut):
     for family, length, result, status in [
             (FAMILY_IPV4, 33, 1, ST_BAD_COMMAND), (FAMILY_IPV6, 129, 1, ST_BAD_COMMAND),
             (FAMILY_IPV4, 24, 0x20001, ST_BAD_COMMAND), (FAMILY_IPV4, 32, 0x20001, ST_BAD_COMMAND),
-            (FAMILY_IPV6, 65, 0x30001, ST_BAD_COMMAND), (FAMILY_IPV6, 128, 0x20001, ST_BAD_COMMAND)]:
+            (FAMILY_IPV6, 65, 0x30001, ST_BAD_COMMAND), (FAMILY_IPV6, 128, 0x20001, ST_BAD_COMMAND),
+            (FAMILY_IPV4, 24, NEXT_HOP_DEPTH, ST_BAD_COMMAND),
+            (FAMILY_IPV4, 32, 0x0FFFF, ST_BAD_COMMAND),
+            (FAMILY_IPV6, 65, 0x10000 | GROUP_DEPTH, ST_BAD_COMMAND),
+            (FAMILY_IPV6, 128, 0x1FFFF, ST_BAD_COMMAND)]:
         got = await engine.command(OP_ROUTE_ADD, family, 0, length, 0x0A000000, result)
         assert got == status, f"/{length}: {STATUS_NAME[got]}"
         assert not engine.command_accesses(), "a rejected command reached the tables"
     got = await engine.command(OP_ROUTE_DEL, FAMILY_IPV4, 0, 24, 0x0A000000, 0x30000)
     assert got == ST_NOT_FOUND, "a delete must ignore the result kind"
+    got = await engine.command(OP_ROUTE_DEL, FAMILY_IPV4, 0, 24, 0x0A000000, 0x1FFFF)
+    assert got == ST_NOT_FOUND, "a delete must ignore the result index"
+
+    # The last next hop and the last group are accepted
+    for result in (NEXT_HOP_DEPTH - 1, 0x10000 | (GROUP_DEPTH - 1)):
+        for length in (24, 32):
+            await run_command(engine, model, OP_ROUTE_ADD, FAMILY_IPV4, 0, length, 0x0A000000,
+                              result)
+            await run_command(engine, model, OP_ROUTE_DEL, FAMILY_IPV4, 0, length, 0x0A000000,
+                              0)
+        await run_command(engine, model, OP_ROUTE_ADD, FAMILY_IPV6, 0, 65, 1 << 127, result)
+        await run_command(engine, model, OP_ROUTE_DEL, FAMILY_IPV6, 0, 65, 1 << 127, 0)
+    check_image(fabric, model, rng, samples=8)
     assert not fabric.errors, fabric.errors
 
 
