@@ -33,6 +33,7 @@ module uaru_route_result
   typedef struct packed {
     lookup_key_t  key;
     logic         read;
+    logic         beyond;  // the result word lies beyond the memory
     logic         error;
     trie_best_t   best;
     table_match_t host;
@@ -127,6 +128,10 @@ module uaru_route_result
     // address is taken, so every trie match reads its result word.
     stage_next_s38.read = walk_s38.key.slot.key && !walk_s38.error
         && stage_next_s38.best.valid && (stage_next_s38.best.source == SRC_TRIE);
+
+    // Kept off the read enable, which already waits on the add. The word read
+    // at the truncated address is discarded with its error at stage 41.
+    stage_next_s38.beyond = 32'(stage_next_s38.best.entry[ResultEntryW-1:LaneW]) >= ResultDepth;
   end
 
   always_comb begin
@@ -150,7 +155,8 @@ module uaru_route_result
   // result words that a route was taken from.
   assign table_decides_s41 = stage_s41.host.error || stage_s41.host.hit
       || stage_s41.long_prefix.error || stage_s41.long_prefix.hit;
-  assign result_ecc_drop_s41 = valid_s41 && stage_s41.read && table_decides_s41;
+  assign result_ecc_drop_s41 = valid_s41 && stage_s41.read
+      && (table_decides_s41 || stage_s41.beyond);
 
   assign lane_result_s41 = route_res_t'(
       ram_result_data_s41[RouteResW*stage_s41.best.entry[LaneW-1:0]+:RouteResW]);
@@ -163,7 +169,7 @@ module uaru_route_result
     route_next_s41.pkt_len = stage_s41.key.pkt_len;
     route_next_s41.route_enable = stage_s41.key.route_enable;
     route_next_s41.lookup_error = stage_s41.error
-        || (stage_s41.read && !table_decides_s41 && ram_result_err_s41)
+        || (stage_s41.read && !table_decides_s41 && (ram_result_err_s41 || stage_s41.beyond))
         || stage_s41.host.error || (stage_s41.long_prefix.error && !stage_s41.host.hit);
     route_next_s41.hit = 1'b0;
     route_next_s41.source = SRC_NONE;

@@ -19,6 +19,11 @@ module uaru_trie_level
 
   localparam int unsigned FirstLen = Stride * (Level - 1);
   localparam int unsigned RegionCount = 2 ** Stride;
+  localparam int unsigned ChildDepth = (Level < NumTrieLevel) ? mem_depth(trie_mem(Level + 1)) : 0;
+
+  if (ChildDepth % (2 ** ChildOffsetW) != 0) begin : g_bad_child_depth
+    $error("uaru_trie_level needs a child bank depth that is a multiple of 64");
+  end
 
   // Relative lengths a family may match here, bit r-1 for length r
   function automatic logic [Stride-1:0] length_allowed(input int unsigned max_len);
@@ -123,6 +128,8 @@ module uaru_trie_level
   logic       [ChildOffsetW-1:0] child_offset_s2;
   logic                          ext_hit_s2;
   logic                          has_child_s2;
+  logic                          child_wanted_s2;
+  logic                          child_beyond_s2;
 
   assign node_s2    = trie_node_t'(ram_level_node_s2);
   assign chunk_s2   = trie_chunk(walk_s2.key.family, walk_s2.key.dst_addr, Level);
@@ -175,14 +182,23 @@ module uaru_trie_level
 
   assign ext_hit_s2 = node_s2.ext_bitmap[chunk_s2];
   assign has_child_s2 = (walk_s2.key.family == FAMILY_IPV4) ? Ipv4HasChild : Ipv6HasChild;
+  assign child_wanted_s2 = node_ok_s2 && ext_hit_s2 && has_child_s2;
+
+  // A child beyond the next bank ends the walk with an error instead of a read
+  if (Level < NumTrieLevel) begin : g_child_range
+    assign child_beyond_s2 = trie_child_beyond(node_s2.child_base, child_offset_s2, ChildDepth);
+  end else begin : g_no_child
+    assign child_beyond_s2 = 1'b0;
+  end
 
   // Next record
   always_comb begin
     walk_next_s2 = walk_s2;
     walk_next_s2.key.slot.valid = valid_s2;
-    walk_next_s2.read = node_ok_s2 && ext_hit_s2 && has_child_s2;
+    walk_next_s2.read = child_wanted_s2 && !child_beyond_s2;
     walk_next_s2.child_addr = trie_child_addr(node_s2.child_base, child_offset_s2);
-    walk_next_s2.error = walk_s2.error || (read_s2 && ram_level_err_s2);
+    walk_next_s2.error = walk_s2.error || (read_s2 && ram_level_err_s2)
+        || (child_wanted_s2 && child_beyond_s2);
     walk_next_s2.pending = '0;
     walk_next_s2.pending.valid = |hit_s2;
     walk_next_s2.pending.result_base = node_s2.result_base;

@@ -9,7 +9,9 @@ package uaru_trie_pkg;
   localparam int unsigned RankW = 7;  // 0 to 125 entries below a match
   localparam int unsigned ChildOffsetW = 6;  // children below the key's chunk, 0 to 63
   localparam int unsigned ChildHighW = ChildBaseW - ChildOffsetW;
-  localparam int unsigned ResultEntryW = ResultBaseW + $clog2(ResultsPerWord);
+  // One bit above the largest entry, so a base near the top of the memory
+  // does not wrap into it
+  localparam int unsigned ResultEntryW = ResultBaseW + $clog2(ResultsPerWord) + 1;
   localparam int unsigned MaxIpv4TrieLen = 31;  // /32 belongs to the host table
   localparam int unsigned MaxIpv6TrieLen = 64;
 
@@ -84,6 +86,22 @@ package uaru_trie_pkg;
     high = base[ChildBaseW-1:ChildOffsetW];
     high_carry = high + ChildHighW'(1);
     return {low_sum[ChildOffsetW] ? high_carry : high, low_sum[ChildOffsetW-1:0]};
+  endfunction
+
+  // Child word at or above the next bank's depth, a carry out of the top
+  // included. It follows the carry select above: both upper compares come
+  // from the corrected word, and the low carry picks one. The depth must be
+  // a multiple of 64.
+  function automatic logic trie_child_beyond(input logic [ChildBaseW-1:0] base,
+                                             input logic [ChildOffsetW-1:0] offset,
+                                             input int unsigned depth);
+    logic [ChildOffsetW:0] low_sum;
+    logic [  ChildHighW:0] high;
+    logic [  ChildHighW:0] high_limit;
+    low_sum = {1'b0, base[ChildOffsetW-1:0]} + {1'b0, offset};
+    high = {1'b0, base[ChildBaseW-1:ChildOffsetW]};
+    high_limit = (ChildHighW + 1)'(depth >> ChildOffsetW);
+    return low_sum[ChildOffsetW] ? ((high + 1'b1) >= high_limit) : (high >= high_limit);
   endfunction
 
   function automatic trie_best_t trie_resolve(input trie_pending_t pending, input trie_best_t best);

@@ -15,6 +15,9 @@ module uaru_route_result_sva
     input table_match_t host_result_match_s39,
     input logic         lp_result_valid_s39,
     input logic         result_ecc_drop_s41,
+    input logic         valid_s41,
+    input logic         read_s41,
+    input logic         beyond_s41,
     input route_out_t   route_nexthop_out_s42
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -75,6 +78,13 @@ module uaru_route_result_sva
       result_ram_rd_en_s38, 3
   ));
 
+  // A result word beyond the memory is never used, and its read reports nothing
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s41 && read_s41 && beyond_s41 |-> result_ecc_drop_s41);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s41 && read_s41 && beyond_s41 |=> route_nexthop_out_s42.source != SRC_TRIE);
+
   // OUTPUT
   assert property (@(posedge clk) disable iff (!rst_n)
     warm == 3'(Delay) |-> route_nexthop_out_s42.slot.valid == sent[Delay].slot.valid);
@@ -113,5 +123,8 @@ bind uaru_route_result uaru_route_result_sva u_uaru_route_result_sva (
     .host_result_match_s39(host_result_match_s39),
     .lp_result_valid_s39  (lp_result_valid_s39),
     .result_ecc_drop_s41  (result_ecc_drop_s41),
+    .valid_s41            (valid_s41),
+    .read_s41             (stage_s41.read),
+    .beyond_s41           (stage_s41.beyond),
     .route_nexthop_out_s42(route_nexthop_out_s42)
 );

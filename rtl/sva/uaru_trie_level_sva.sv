@@ -20,6 +20,7 @@ module uaru_trie_level_sva
 );
 
   localparam int unsigned FirstLen = Stride * (Level - 1);
+  localparam int unsigned ChildDepth = (Level < NumTrieLevel) ? mem_depth(trie_mem(Level + 1)) : 0;
 
   // Records leave exactly three cycles after they enter, counted from reset
   logic [1:0] warm;
@@ -74,6 +75,11 @@ module uaru_trie_level_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     level_child_walk_s2.key.slot.valid && level_child_walk_s2.read
       |-> level_child_walk_s2.child_addr == node_s2.child_base + ChildBaseW'(child_offset_s2));
+
+  // The child read lies inside the next bank, without a wrap of the add
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_child_walk_s2.key.slot.valid && level_child_walk_s2.read
+      |-> 32'(node_s2.child_base) + 32'(child_offset_s2) < ChildDepth);
 
   // MATCH LENGTH
   assert property (@(posedge clk) disable iff (!rst_n)

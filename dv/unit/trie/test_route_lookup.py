@@ -9,6 +9,10 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from trie_model import (
     ECC_EVENT,
+    FULL_DEPTHS,
+    RESULT_DEPTH,
+    RESULTS_PER_WORD,
+    ROUTE_RES_W,
     INIT_BUS,
     LOOKUP_KEY,
     MAINT_DONE,
@@ -25,6 +29,8 @@ from trie_model import (
     STAGE_INTAKE_OUT,
     STAGE_ROUTE_OUT,
     build_trie,
+    has_child_level,
+    level_reference,
     lpm,
     mem_stage,
     mem_width,
@@ -629,6 +635,163 @@ async def host_route_over_bad_result_word(dut):
     dut._log.info("%d host keys over the bad word, %d flagged keys", hidden, flagged)
     assert hidden > 0 and flagged > 0
     assert bench.ecc_seen == flagged
+
+
+CHILD_BASE_LSB = 191
+RESULT_BASE_LSB = 207
+LOOKUP_ERROR = (1, 0, SRC_NONE, 0, 0)
+
+
+def with_field(word, lsb, width, value):
+    mask = ((1 << width) - 1) << lsb
+    return (word & ~mask) | (value << lsb)
+
+
+def walk_in_range(images, family, vrf, addr):
+    """The key's route from the words as stored, where a child or result word at or above
+    its memory's depth ends the walk with a lookup error instead of being truncated.
+    Returns (expectation, [(mem, addr, rank)] of the words whose match or child was used)."""
+    word = images[MEM_TRIE_L1].get((family << 8) | vrf, 0)
+    default_valid = (word >> 242) & 1
+    default_result = (word >> 224) & ((1 << ROUTE_RES_W) - 1)
+    mem, where, match, path = MEM_TRIE_L1, (family << 8) | vrf, None, []
+    level = 1
+    while True:
+        found, ext_hit, child = level_reference(
+            level,
+            family,
+            addr,
+            (word >> 1) & ((1 << 126) - 1),
+            (word >> 127) & ((1 << 64) - 1),
+            (word >> RESULT_BASE_LSB) & ((1 << 17) - 1),
+            (word >> CHILD_BASE_LSB) & 0xFFFF,
+        )
+        if found:
+            match = found
+            path.append(("match", mem, where))
+        if not (ext_hit and has_child_level(level, family)):
+            break
+        path.append(("child", mem, where))
+        if child >= FULL_DEPTHS[level + 1]:
+            return LOOKUP_ERROR, path
+        level += 1
+        mem, where = level - 1, child
+        word = images[mem].get(child, 0)
+    if match:
+        length, entry = match
+        if entry // RESULTS_PER_WORD >= RESULT_DEPTH:
+            return LOOKUP_ERROR, path
+        data = images[MEM_ROUTE_RESULT].get(entry // RESULTS_PER_WORD, 0)
+        result = (data >> (ROUTE_RES_W * (entry % RESULTS_PER_WORD))) & ((1 << ROUTE_RES_W) - 1)
+        return (0, 1, SRC_TRIE, result, length), path
+    if default_valid:
+        return (0, 1, SRC_DEFAULT, default_result, 0), path
+    return (0, 0, SRC_NONE, 0, 0), path
+
+
+async def relocate(bench, images, node, field_lsb, block_mem, new_base, words):
+    """Move the child or result block of a node so that it starts at new_base, copying the
+    words that still fit below the memory's depth, and rewrite the node word."""
+    depth = RESULT_DEPTH if block_mem == MEM_ROUTE_RESULT else FULL_DEPTHS[block_mem + 1]
+    width = 17 if field_lsb == RESULT_BASE_LSB else 16
+    mem, addr = node
+    old_base = (images[mem][addr] >> field_lsb) & ((1 << width) - 1)
+    for offset in range(words):
+        if new_base + offset < depth:
+            data = images[block_mem].get(old_base + offset, 0)
+            images[block_mem][new_base + offset] = data
+            bench.post(block_mem, new_base + offset, True, data)
+    images[mem][addr] = with_field(images[mem][addr], field_lsb, width, new_base)
+    bench.post(mem, addr, True, images[mem][addr])
+    await bench.drain()
+
+
+async def run_readers(bench, images, keys, coverage):
+    for key in keys:
+        want, _ = walk_in_range(images, key["family"], key["vrf"], key["dst_addr"])
+        coverage["beyond" if want == LOOKUP_ERROR else "inside"] += 1
+        await bench.step("key", key, want)
+        if bench.rng.random() < 0.3:
+            await bench.step(bench.rng.choice(["idle", "bubble"]))
+    await bench.drain()
+
+
+@cocotb.test()
+async def pointers_beyond_banks(dut):
+    """Child and result blocks moved to the top of their memories. A block that ends exactly
+    at the top is read as usual, a child or result word past the top gives lookup_error with
+    no read and no ECC event, and a child base whose add carries out of 16 bits is caught
+    rather than wrapped to a low word."""
+    rng = random.Random(9191)
+    bench = await start(dut, rng)
+    routes, bases = make_routes(rng)
+    images = build_trie(routes, rng)
+    await load(bench, images)
+
+    keys = []
+    for _ in range(4000):
+        key = random_key(rng, routes, bases)
+        key["route_enable"] = 1
+        keys.append(key)
+
+    def users(kind, mems):
+        """The node whose child (or match) most keys use, among nodes in the given memories,
+        with the keys that use it."""
+        count = Counter()
+        for key in keys:
+            _, path = walk_in_range(images, key["family"], key["vrf"], key["dst_addr"])
+            for step in path:
+                if step[0] == kind and step[1] in mems:
+                    count[step[1:]] += 1
+        node = count.most_common(1)[0][0]
+        readers = [
+            key
+            for key in keys
+            if ((kind,) + node) in walk_in_range(images, key["family"], key["vrf"], key["dst_addr"])[1]
+        ]
+        return node, readers
+
+    # No ECC event is expected anywhere in this test, so check_ecc fails on any
+    coverage = Counter()
+    bench.watch_ecc = {}
+
+    # Child block of a level-2 node at the very end of level 3, then one word past it
+    node, readers = users("child", (1,))
+    children = bin((images[node[0]][node[1]] >> 127) & ((1 << 64) - 1)).count("1")
+    depth = FULL_DEPTHS[3]
+    await relocate(bench, images, node, CHILD_BASE_LSB, 2, depth - children, children)
+    await run_readers(bench, images, readers, coverage)
+    assert coverage["beyond"] == 0, "a block that ends at the bank end was refused"
+    await relocate(bench, images, node, CHILD_BASE_LSB, 2, depth - children + 1, children)
+    await run_readers(bench, images, readers, coverage)
+    assert coverage["beyond"] > 0, "no key used the child past the bank end"
+
+    # Child base at the last word of level 4, so the next children carry out of 16 bits
+    node, readers = users("child", (2,))
+    children = bin((images[node[0]][node[1]] >> 127) & ((1 << 64) - 1)).count("1")
+    assert children >= 2, "the level-3 node has a single child"
+    before = Counter(coverage)
+    await relocate(bench, images, node, CHILD_BASE_LSB, 3, FULL_DEPTHS[4] - 1, children)
+    await run_readers(bench, images, readers, coverage)
+    assert coverage["beyond"] > before["beyond"], "no key used a wrapped child"
+    assert coverage["inside"] > before["inside"], "no key used the last word of level 4"
+
+    # Result block at the last word of the result memory. Ranks 4 and up lie past the top
+    # and alias low words, so those words get an uncorrectable error that nobody may see.
+    node, readers = users("match", tuple(range(11)))
+    before = Counter(coverage)
+    await relocate(bench, images, node, RESULT_BASE_LSB, MEM_ROUTE_RESULT, RESULT_DEPTH - 1, 32)
+    planted = 0
+    for alias in range(31):
+        if alias not in images[MEM_ROUTE_RESULT]:
+            bench.post(MEM_ROUTE_RESULT, alias, True, 0b11, raw=True, check=0)
+            planted += 1
+    await bench.drain()
+    await run_readers(bench, images, readers, coverage)
+    dut._log.info("pointer keys %s, %d aliased result words poisoned", dict(coverage), planted)
+    assert coverage["beyond"] > before["beyond"], "no key used a result past the top"
+    assert coverage["inside"] > before["inside"], "no key used the last result word"
+    assert planted > 0, "every aliased result word is in use"
 
 
 # ---------------------------------------------------------------------------

@@ -52,7 +52,9 @@ def random_node(rng):
 
 
 def directed_nodes(rng, level):
-    """One node per relative length holding exactly the key's bit, for both families."""
+    """One node per relative length holding exactly the key's bit, for both families, and
+    children placed on the last word of the next bank, one word past it, and past the top of
+    the 16-bit child address."""
     cases = []
     for family in (0, 1):
         for r in range(1, STRIDE + 1):
@@ -63,6 +65,20 @@ def directed_nodes(rng, level):
             node["int"] = (1 << index) | random_bitmap(rng, index, "sparse")
             node["ext"] = 1 << value
             cases.append((family, addr, node))
+    if level + 1 in FULL_DEPTHS:
+        depth = FULL_DEPTHS[level + 1]
+        for base, below in ((depth - 1, 0), (depth, 0), (0xFFFF, 1)):
+            if base >= 1 << 16:
+                continue
+            for family in (0, 1):
+                addr = rng.getrandbits(128)
+                while chunk(family, addr, level) == 0:
+                    addr = rng.getrandbits(128)
+                value = chunk(family, addr, level)
+                node = random_node(rng)
+                node["ext"] = (1 << value) | below
+                node["child_base"] = base
+                cases.append((family, addr, node))
     return cases
 
 
@@ -82,7 +98,7 @@ def random_walk(rng, level, key_num, directed):
         "valid": int(best_valid),
         "source": rng.choice([SRC_DEFAULT, SRC_TRIE]) if best_valid else 0,
         "length": rng.randrange(0, STRIDE * (level - 1) + 1),
-        "entry": rng.getrandbits(19),
+        "entry": rng.getrandbits(20),
         "default_result": rng.getrandbits(18),
     }
     pending = {
@@ -137,8 +153,7 @@ def resolve(pending, best):
             valid=1,
             source=SRC_TRIE,
             length=pending["length"],
-            entry=(pending["result_base"] * 4 + pending["prefix_rank"] + pending["region_rank"])
-            % (1 << 19),
+            entry=pending["result_base"] * 4 + pending["prefix_rank"] + pending["region_rank"],
         )
     return best
 
@@ -149,7 +164,7 @@ def apply_level(level, family, addr, node, best, coverage):
     )
     if match:
         length, entry = match
-        best = dict(best, valid=1, source=SRC_TRIE, length=length, entry=entry % (1 << 19))
+        best = dict(best, valid=1, source=SRC_TRIE, length=length, entry=entry)
         coverage[("match", family, length - STRIDE * (level - 1))] += 1
     longest_set = max(
         (
@@ -176,9 +191,13 @@ def expect(level, record, coverage):
         error |= record["first_err"]
         if not record["first_err"]:
             best, ext_hit, child = apply_level(level, family, addr, record["first"], best, coverage)
-            read2 = int(ext_hit and has_child_level(level, family))
-            addr2 = (child & 0xFFFF) % FULL_DEPTHS[level + 1]
+            wanted = ext_hit and has_child_level(level, family)
+            beyond = wanted and child >= FULL_DEPTHS[level + 1]
+            read2 = int(wanted and not beyond)
+            error |= int(beyond)
+            addr2 = child
             coverage[("child", read2)] += 1
+            coverage[("beyond", int(beyond))] += wanted
     read3 = 0
     child3 = None
     if read2:
@@ -186,8 +205,11 @@ def expect(level, record, coverage):
         if not record["second_err"]:
             second = record["second"]
             best, ext_hit, child = apply_level(level + 1, family, addr, second, best, coverage)
-            read3 = int(ext_hit and has_child_level(level + 1, family))
-            child3 = child & 0xFFFF
+            wanted = ext_hit and has_child_level(level + 1, family)
+            beyond = wanted and child >= FULL_DEPTHS[level + 2]
+            read3 = int(wanted and not beyond)
+            error |= int(beyond)
+            child3 = child
     return {
         "read2": read2,
         "addr2": addr2,
@@ -318,6 +340,7 @@ async def level_pair_against_reference(dut):
             if allowed:
                 assert coverage[("match", family, r)] > 0, f"no match of length {r}, family {family}"
     assert coverage[("child", 1)] > 0 and coverage[("child", 0)] > 0
+    assert coverage[("beyond", 1)] > 0, "no child past the next bank"
     if level + 1 >= 6:
         assert coverage[("masked", 0)] > 0, "IPv4 length masking never exercised"
     if level + 1 == 11:
@@ -327,7 +350,7 @@ async def level_pair_against_reference(dut):
 # ---------------------------------------------------------------------------
 # PYTEST ENTRY
 # ---------------------------------------------------------------------------
-@pytest.mark.parametrize("level", [1, 5, 10])
+@pytest.mark.parametrize("level", [1, 3, 5, 10])
 def test_trie_level(level):
     from trie_runner import run
 

@@ -127,7 +127,7 @@ ROUTE_OUT = Struct(
     ("match_len", 8),
 )
 TRIE_BEST = Struct(
-    ("valid", 1), ("source", 3), ("length", 8), ("entry", 19), ("default_result", 18)
+    ("valid", 1), ("source", 3), ("length", 8), ("entry", 20), ("default_result", 18)
 )
 TRIE_PENDING = Struct(
     ("valid", 1), ("length", 8), ("result_base", 17), ("prefix_rank", 7), ("region_rank", 7)
