@@ -181,8 +181,8 @@ module uaru_nexthop
       merge_s42.status = RES_BYPASS;
     end else if (!acl_redirect_s42 && !route_s42.hit) begin
       merge_s42.status = RES_NO_ROUTE;
-    end else if (target_s42.kind != RES_KIND_NEXT_HOP && target_s42.kind != RES_KIND_ECMP) begin
-      // A route kind that no command writes is treated like a failed read
+    end else if (!route_res_valid(target_s42)) begin
+      // A kind or an index that no command writes is treated like a failed read
       merge_s42.status = RES_LOOKUP_ERROR;
     end
 
@@ -258,6 +258,10 @@ module uaru_nexthop
         group_checked_s45.match_len = '0;
       end else if (group_s45.slot_count == '0) begin
         group_checked_s45.status = RES_NO_ROUTE;
+      end else if (!ecmp_group_in_range(group_s45)) begin
+        group_checked_s45.status = RES_LOOKUP_ERROR;
+        group_checked_s45.source = SRC_NONE;
+        group_checked_s45.match_len = '0;
       end
     end
     if (group_checked_s45.status != RES_FORWARD) begin
@@ -335,7 +339,7 @@ module uaru_nexthop
   always_comb begin
     member_checked_s49 = record_s49;
     if (record_s49.ecmp) begin
-      if (member_error_s49) begin
+      if (member_error_s49 || (32'(member_s49) >= NextHopDepth)) begin
         member_checked_s49.status = RES_LOOKUP_ERROR;
         member_checked_s49.source = SRC_NONE;
         member_checked_s49.match_len = '0;

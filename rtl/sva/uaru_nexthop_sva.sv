@@ -20,6 +20,9 @@ module uaru_nexthop_sva
     input logic group_read_s42,
     input logic member_read_s46,
     input logic next_hop_read_s49,
+    input logic [NextHopIdxW-1:0] group_index_s42,
+    input logic [31:0] member_slot_s46,  // base plus offset, not truncated
+    input logic [NextHopIdxW-1:0] next_hop_index_s49,
     input logic valid_s52,
     input logic key_s52,
     input logic forward_pending_s52,
@@ -93,6 +96,19 @@ module uaru_nexthop_sva
   assert property (valid_s52 && key_s52 && forward_pending_s52 && next_hop_error_s52 |=>
       nexthop_output_result_s53.status == RES_LOOKUP_ERROR);
 
+  // TABLE RANGE
+  // Every read of the three banks lies inside its bank, and a forwarded next
+  // hop has its own next-hop counter.
+  a_group_in_range :
+  assert property (group_read_s42 |-> 32'(group_index_s42) < EcmpGroupDepth);
+  a_member_in_range :
+  assert property (member_read_s46 |-> member_slot_s46 < EcmpMemberDepth);
+  a_next_hop_in_range :
+  assert property (next_hop_read_s49 |-> 32'(next_hop_index_s49) < NextHopDepth);
+  a_forward_in_range :
+  assert property (nexthop_output_valid_s53 && nexthop_output_result_s53.status == RES_FORWARD
+      |-> 32'(nexthop_output_result_s53.next_hop) < NhCounterDepth);
+
   // MAINTENANCE
   a_one_performer :
   assert property ($onehot0(done_valid));
@@ -108,6 +124,9 @@ bind uaru_nexthop uaru_nexthop_sva u_nexthop_sva (
     .group_read_s42(group_read_s42),
     .member_read_s46(member_read_s46),
     .next_hop_read_s49(next_hop_read_s49),
+    .group_index_s42(merge_s42.next_hop),
+    .member_slot_s46(32'(slot_base_s46) + 32'(product_s46 >> HashSliceW)),
+    .next_hop_index_s49(member_checked_s49.next_hop),
     .nexthop_output_valid_s53(nexthop_output_valid_s53),
     .nexthop_output_result_s53(nexthop_output_result_s53),
     .nexthop_fabric_slot_s53(nexthop_fabric_slot_s53),

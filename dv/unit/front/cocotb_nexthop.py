@@ -24,7 +24,14 @@ ACL_FIELDS = [name for name, _ in S.ACL_OUT]
 
 
 def ecmp_slot(flow_hash, slot_base, slot_count):
-    return (slot_base + (((flow_hash & 0xFFFF) * slot_count) >> 16)) & 0xFFFF
+    return slot_base + (((flow_hash & 0xFFFF) * slot_count) >> 16)
+
+
+def target_valid(kind, index):
+    """A route result names a next hop or a group inside its table."""
+    if kind == S.KIND_NEXT_HOP:
+        return index < DEPTH[S.MEM_NEXT_HOP]
+    return kind == S.KIND_ECMP and index < DEPTH[S.MEM_ECMP_GROUP]
 
 
 class Table:
@@ -157,24 +164,24 @@ class Bench:
                 return fail(S.RES_BYPASS)
             if not fields["hit"]:
                 return fail(S.RES_NO_ROUTE)
-        if kind not in (S.KIND_NEXT_HOP, S.KIND_ECMP):
+        if not target_valid(kind, index):
             return fail(S.RES_LOOKUP_ERROR)
         if kind == S.KIND_ECMP:
-            group_addr = (index & 0xFFF) % DEPTH[S.MEM_ECMP_GROUP]
-            word, error = self.table.read(S.MEM_ECMP_GROUP, group_addr, order)
-            reads.append((S.MEM_ECMP_GROUP, group_addr, error))
+            word, error = self.table.read(S.MEM_ECMP_GROUP, index, order)
+            reads.append((S.MEM_ECMP_GROUP, index, error))
             if error == "double":
                 return fail(S.RES_LOOKUP_ERROR)
-            slot_count = (word >> 16) & 0x1FFF
+            slot_base, slot_count = word & 0xFFFF, (word >> 16) & 0x1FFF
             if slot_count == 0:
                 return fail(S.RES_NO_ROUTE, keep_route=True)
-            slot = ecmp_slot(fields["flow_hash"], word & 0xFFFF, slot_count)
-            member_addr = slot % DEPTH[S.MEM_ECMP_MEMBER]
+            if slot_base + slot_count > DEPTH[S.MEM_ECMP_MEMBER]:
+                return fail(S.RES_LOOKUP_ERROR)
+            member_addr = ecmp_slot(fields["flow_hash"], slot_base, slot_count)
             index, error = self.table.read(S.MEM_ECMP_MEMBER, member_addr, order)
             reads.append((S.MEM_ECMP_MEMBER, member_addr, error))
-            if error == "double":
+            if error == "double" or index >= DEPTH[S.MEM_NEXT_HOP]:
                 return fail(S.RES_LOOKUP_ERROR)
-        next_hop_addr = index % DEPTH[S.MEM_NEXT_HOP]
+        next_hop_addr = index
         word, error = self.table.read(S.MEM_NEXT_HOP, next_hop_addr, order)
         reads.append((S.MEM_NEXT_HOP, next_hop_addr, error))
         if error == "double":
@@ -577,3 +584,74 @@ async def test_acl_directed(dut):
     statuses = [bench.expected(dict(route, **change), 0)[0]["status"] for _, change in cases]
     assert statuses.count(S.RES_DENY) == 3
     assert statuses.count(S.RES_LOOKUP_ERROR) == 6
+
+
+@cocotb.test()
+async def test_pointer_range(dut):
+    """Route results, groups and member slots that point past their tables give LOOKUP_ERROR
+    with no read past the table and no ECC event, and the last word of each table is used."""
+    bench = Bench(dut, 16)
+    await bench.start()
+    groups, next_hops = await load_tables(bench, groups=4)
+    rng = bench.rng
+    members = DEPTH[S.MEM_ECMP_MEMBER]
+    last_next_hop = DEPTH[S.MEM_NEXT_HOP] - 1
+    last_group = DEPTH[S.MEM_ECMP_GROUP] - 1
+    free = [index for index in range(DEPTH[S.MEM_ECMP_GROUP] - 1) if index not in groups]
+
+    # Planted words. Next hop 0 and group 0 are poisoned, so a read that wrapped to them
+    # would raise an event, and check_ecc expects none in this test.
+    bench.post_write(S.MEM_NEXT_HOP, last_next_hop, 0x2ABCDEF)
+    for slot in range(members - 3, members):
+        bench.post_write(S.MEM_ECMP_MEMBER, slot,
+                         rng.choice([hop for hop in next_hops if hop] + [last_next_hop]))
+    planted = {
+        "ends at the top": (last_group, (3 << 16) | (members - 3)),
+        "one past the top": (free[0], (3 << 16) | (members - 2)),
+        "base past the top": (free[1], (1 << 16) | 0xFFFF),
+        "count above 4096": (free[2], (5000 << 16) | 0),
+        "members past the next hops": (free[3], (2 << 16) | (members - 200)),
+    }
+    for index, word in planted.values():
+        bench.post_write(S.MEM_ECMP_GROUP, index, word)
+    bench.post_write(S.MEM_ECMP_MEMBER, members - 200, DEPTH[S.MEM_NEXT_HOP])
+    bench.post_write(S.MEM_ECMP_MEMBER, members - 199, 0xFFFF)
+    bench.post_write(S.MEM_NEXT_HOP, 0, 0, flip=0b11)
+    bench.post_write(S.MEM_ECMP_GROUP, 0 if 0 not in groups else free[4], 0, flip=0b11)
+    await bench.idle_until_done()
+
+    route = dict(tag=0x55, family=1, pkt_len=64, route_enable=1, lookup_error=0, hit=1,
+                 source=S.SRC_TRIE, match_len=40)
+    targets = [
+        (S.KIND_NEXT_HOP, last_next_hop, S.RES_FORWARD),
+        (S.KIND_NEXT_HOP, DEPTH[S.MEM_NEXT_HOP], S.RES_LOOKUP_ERROR),
+        (S.KIND_NEXT_HOP, 0xFFFF, S.RES_LOOKUP_ERROR),
+        (S.KIND_ECMP, DEPTH[S.MEM_ECMP_GROUP], S.RES_LOOKUP_ERROR),
+        (S.KIND_ECMP, 0x1000 | groups[1], S.RES_LOOKUP_ERROR),
+    ] + [(S.KIND_ECMP, index, None) for index, _ in planted.values()]
+    seen = {}
+    for _ in range(12):
+        for kind, index, status in targets:
+            for redirect in (0, 1):
+                fields = dict(route, flow_hash=rng.getrandbits(32), kind=kind, index=index)
+                if redirect:
+                    fields.update(kind=S.KIND_NEXT_HOP, index=next_hops[0], acl_apply=1,
+                                  acl_redirect=1, acl_target_kind=kind, acl_target_index=index)
+                expected, _ = bench.expected(fields, bench.cycle + 1)
+                if status is not None:
+                    assert expected["status"] == status, (kind, index, expected)
+                outcome = (kind, index, expected["status"])
+                seen[outcome] = seen.get(outcome, 0) + 1
+                await bench.step("key", fields)
+                await bench.step(rng.choice(["idle", "bubble"]))
+    await bench.idle_until_done()
+
+    def outcomes(name):
+        index = planted[name][0]
+        return {status for kind, where, status in seen if (kind, where) == (S.KIND_ECMP, index)}
+
+    dut._log.info("pointer outcomes %s", seen)
+    assert outcomes("ends at the top") == {S.RES_FORWARD}
+    for name in ("one past the top", "base past the top", "count above 4096"):
+        assert outcomes(name) == {S.RES_LOOKUP_ERROR}, name
+    assert outcomes("members past the next hops") == {S.RES_LOOKUP_ERROR}

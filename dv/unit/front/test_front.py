@@ -77,4 +77,4 @@ def test_intake_and_output():
 
 
 def test_nexthop():
-    run("uaru_nexthop_harness", "cocotb_nexthop", {"UARU_SIZE_SMALL": 1}, expected_tests=5, seed=4321)
+    run("uaru_nexthop_harness", "cocotb_nexthop", {"UARU_SIZE_SMALL": 1}, expected_tests=6, seed=4321)
