@@ -78,21 +78,26 @@ module uaru_acl_cmd_check
   // ---------------------------------------------------------------------------
   // ACTIONS AND RULES
   // ---------------------------------------------------------------------------
-  // A redirect names a next hop or an ECMP group
+  // A redirect names a next hop or an ECMP group inside its table
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic action_bad(input acl_action_t action);
-    return action.redirect && (action.target.kind != RES_KIND_NEXT_HOP) &&
-        (action.target.kind != RES_KIND_ECMP);
+    return action.redirect && !route_res_valid(action.target);
+  endfunction
+
+  // A counted rule needs a counter word of its own
+  function automatic logic counter_bad(input acl_action_t action,
+                                       input logic [RuleIdW-1:0] rule_id);
+    return action.count && (32'(rule_id) >= RuleCounterDepth);
   endfunction
 
   function automatic logic rule4_bad(input acl_rule4_t rule);
-    return rule.valid &&
-        ((rule.src_len > MaxIpv4Len) || (rule.dst_len > MaxIpv4Len) || action_bad(rule.action));
+    return rule.valid && ((rule.src_len > MaxIpv4Len) || (rule.dst_len > MaxIpv4Len) ||
+        action_bad(rule.action) || counter_bad(rule.action, rule.rule_id));
   endfunction
 
   function automatic logic rule6_bad(input acl_rule6_t rule);
-    return rule.valid &&
-        ((rule.src_len > MaxIpv6Len) || (rule.dst_len > MaxIpv6Len) || action_bad(rule.action));
+    return rule.valid && ((rule.src_len > MaxIpv6Len) || (rule.dst_len > MaxIpv6Len) ||
+        action_bad(rule.action) || counter_bad(rule.action, rule.rule_id));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -216,13 +216,19 @@ module uaru_acl_leaf
   assign state_s41 = state_q[StageLeafResult];
 
   // A lane with an uncorrectable word may report a false match, so an error
-  // clears the hit.
+  // clears the hit. A counted winner whose rule id has no counter word is an
+  // error too, so that no counter is aliased.
+  logic counter_beyond_s41;
+
+  assign counter_beyond_s41 = winner_s41.match && winner_s41.action.count &&
+      (32'(winner_s41.rule_id) >= RuleCounterDepth);
+
   always_comb begin
     out_s41 = '0;
     if (state_s41.key) begin
       out_s41.apply = state_s41.apply;
-      out_s41.error = state_s41.error;
-      out_s41.hit   = state_s41.apply && !state_s41.error && winner_s41.match;
+      out_s41.error = state_s41.error || (state_s41.apply && counter_beyond_s41);
+      out_s41.hit   = state_s41.apply && !out_s41.error && winner_s41.match;
       if (out_s41.hit) begin
         out_s41.action  = winner_s41.action;
         out_s41.rule_id = winner_s41.rule_id;

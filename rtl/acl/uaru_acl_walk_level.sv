@@ -19,6 +19,8 @@ module uaru_acl_walk_level
 );
 
   localparam logic HasChild = Level < AclLevels;
+  localparam int unsigned ChildDepth = HasChild ? mem_depth(acl_level_mem(Level + 1)) : 0;
+  localparam int unsigned BlockEndW = AclNodeAddrW + 2;
 
   acl_walk_t walk_sm1;
   acl_walk_t walk_s0;
@@ -78,6 +80,10 @@ module uaru_acl_walk_level
   logic                         apply_s2;
   logic                         error_s2;
   acl_action_t                  default_action_s2;
+  logic                         child_wanted_s2;
+  logic                         block_beyond_s2;
+  logic                         leaf_wanted_s2;
+  logic                         row_beyond_s2;
 
   if (Level == 1) begin : g_root
     acl_root_t root_s2;
@@ -104,6 +110,30 @@ module uaru_acl_walk_level
   assign internal_s2 = acl_internal_t'(node_s2);
   assign leaf_s2 = acl_leaf_t'(node_s2);
 
+  // ---------------------------------------------------------------------------
+  // POINTER RANGE
+  // ---------------------------------------------------------------------------
+  // The block check needs only the node word, so it runs beside the child
+  // index and joins the read enable at the end. A child block beyond the next
+  // bank, or a leaf row beyond the lanes, ends the walk with an error.
+  assign child_wanted_s2 = HasChild && node_ok_s2 && (internal_s2.kind == ACL_NODE_INTERNAL);
+  assign leaf_wanted_s2  = node_ok_s2 && (leaf_s2.kind == ACL_NODE_LEAF);
+  assign row_beyond_s2   = 32'(leaf_s2.row) >= AclRows;
+
+  if (HasChild) begin : g_block_range
+    logic [CutShiftW:0] total_width;
+    logic [BlockEndW-1:0] block_end;
+
+    assign total_width = (CutShiftW + 1)'(internal_s2.cut0.width) +
+        (CutShiftW + 1)'(internal_s2.cut1.width) + (CutShiftW + 1)'(internal_s2.cut2.width);
+    assign block_end = BlockEndW'(internal_s2.child_base) +
+        (BlockEndW'(1) << total_width[$clog2(AclCutIdxMaxW+1)-1:0]);
+    assign block_beyond_s2 = (total_width > (CutShiftW + 1)'(AclCutIdxMaxW)) ||
+        (32'(block_end) > ChildDepth);
+  end else begin : g_no_block
+    assign block_beyond_s2 = 1'b0;
+  end
+
   // The child address is the longest path of the walker: correction, field
   // and window select, the join of the cuts and a 12-bit add, in front of the
   // next bank's pin registers. The last bank has no child, so it is left out.
@@ -111,9 +141,10 @@ module uaru_acl_walk_level
     level_child_walk_s2 = walk_s2;
     level_child_walk_s2.key.slot.valid = valid_s2;
     level_child_walk_s2.apply = apply_s2;
-    level_child_walk_s2.error = error_s2;
+    level_child_walk_s2.error = error_s2 || (child_wanted_s2 && block_beyond_s2)
+        || (leaf_wanted_s2 && row_beyond_s2);
     level_child_walk_s2.default_action = default_action_s2;
-    level_child_walk_s2.read = HasChild && node_ok_s2 && (internal_s2.kind == ACL_NODE_INTERNAL);
+    level_child_walk_s2.read = child_wanted_s2 && !block_beyond_s2;
     level_child_walk_s2.addr = '0;
     if (HasChild) begin
       level_child_walk_s2.addr = internal_s2.child_base +

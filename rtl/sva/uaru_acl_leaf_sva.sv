@@ -66,6 +66,9 @@ module uaru_acl_leaf_sva
   assert property (!leaf_nexthop_acl_s42.hit |-> leaf_nexthop_acl_s42.rule_id == '0);
   a_no_action_without_apply :
   assert property (!leaf_nexthop_acl_s42.apply |-> leaf_nexthop_acl_s42.action == '0);
+  a_counted_rule_in_range :
+  assert property (leaf_nexthop_acl_s42.hit && leaf_nexthop_acl_s42.action.count
+      |-> 32'(leaf_nexthop_acl_s42.rule_id) < RuleCounterDepth);
   a_walk_error_kept :
   assert property (walk_leaf_req_s32.key.slot.valid && walk_leaf_req_s32.key.slot.key
       && walk_leaf_req_s32.error |-> ##OutDelay leaf_nexthop_acl_s42.error);

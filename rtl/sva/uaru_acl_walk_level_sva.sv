@@ -13,9 +13,13 @@ module uaru_acl_walk_level_sva
     input acl_walk_t parent_level_walk_sm1,
     input logic      level_ram_rd_en_sm1,
     input logic      ram_level_err_s2,
-    input acl_walk_t level_child_walk_s2
+    input acl_walk_t level_child_walk_s2,
+    input acl_key_t key_s2,
+    input acl_internal_t internal_s2
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned ChildDepth = (Level < AclLevels) ? mem_depth(acl_level_mem(Level + 1)) : 0;
 
   // Records leave exactly three cycles after they enter, counted from reset
   logic [1:0] warm;
@@ -85,6 +89,19 @@ module uaru_acl_walk_level_sva
       parent_level_walk_sm1.default_action, 3
   ));
 
+  // POINTER RANGE
+  // The child word is inside the next bank without a wrap of the add, and a
+  // leaf that the matcher may read names a row inside the lanes.
+  a_child_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_child_walk_s2.key.slot.valid && level_child_walk_s2.read
+      |-> 32'(internal_s2.child_base) + 32'(acl_child_index(key_s2, internal_s2)) < ChildDepth);
+
+  a_leaf_row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_child_walk_s2.key.slot.valid && level_child_walk_s2.leaf && !level_child_walk_s2.error
+      |-> 32'(level_child_walk_s2.row) < AclRows);
+
   a_no_leaf_without_apply :
   assert property (@(posedge clk) disable iff (!rst_n)
     level_child_walk_s2.key.slot.valid && level_child_walk_s2.key.slot.key &&
@@ -100,5 +117,7 @@ bind uaru_acl_walk_level uaru_acl_walk_level_sva #(
     .parent_level_walk_sm1(parent_level_walk_sm1),
     .level_ram_rd_en_sm1  (level_ram_rd_en_sm1),
     .ram_level_err_s2     (ram_level_err_s2),
-    .level_child_walk_s2  (level_child_walk_s2)
+    .level_child_walk_s2  (level_child_walk_s2),
+    .key_s2               (walk_s2.key),
+    .internal_s2          (internal_s2)
 );

@@ -4,6 +4,7 @@ the rule word formats of the package)."""
 from packing import Layout
 
 IPV4, IPV6 = 0, 1
+RULE_COUNTER_DEPTH = 256  # small build
 LANES = 8
 SLOTS = 16
 LANE_WORD_W = 512
@@ -132,5 +133,8 @@ def leaf_match(walk, words, bad_lanes=()):
             best = (order, rule)
     if best is not None:
         rule = best[1]
+        if rule["count"] and rule["rule_id"] >= RULE_COUNTER_DEPTH:
+            out["error"] = 1
+            return out
         out.update(hit=1, action=ACTION.pack(**action_of(rule)), rule_id=rule["rule_id"])
     return out

@@ -237,9 +237,14 @@ def random_key(rng, family):
                 port_class=rng.getrandbits(8))
 
 
+def random_rule_id(rng):
+    """Mostly ids with a counter word in the small build, sometimes any 14-bit id."""
+    return rng.getrandbits(14) if rng.random() < 0.1 else rng.randrange(M.RULE_COUNTER_DEPTH)
+
+
 def wildcard_rule(rng, family):
     """A valid rule that matches every key."""
-    rule = dict(valid=1, rule_id=rng.getrandbits(14), rank=rng.getrandbits(16),
+    rule = dict(valid=1, rule_id=random_rule_id(rng), rank=rng.getrandbits(16),
                 src_port_lo=0, src_port_hi=FULL, dst_port_lo=0, dst_port_hi=FULL)
     rule.update(random_action(rng))
     for field, width in (("proto", 8), ("dscp", 6), ("tcp_flags", 8), ("port_class", 8)):
@@ -253,7 +258,7 @@ def rule_near(rng, key, bias=0.85):
     width = 128 if family == M.IPV6 else 32
     rule = wildcard_rule(rng, family)
     rule["rank"] = rng.choice([rng.getrandbits(16), rng.randrange(4)])
-    rule["rule_id"] = rng.choice([rng.getrandbits(14), rng.randrange(4)])
+    rule["rule_id"] = rng.choice([random_rule_id(rng), rng.randrange(4)])
     for side in ("src", "dst"):
         length = rng.randint(0, width)
         prefix = rng.getrandbits(width)
@@ -637,3 +642,44 @@ async def test_lane_errors(dut):
     assert bench.errors == counts["error"] and counts["error"] > 400
     assert counts["clean"] > 700
     assert bench.ecc_seen > 600
+
+
+@cocotb.test()
+async def test_counter_range(dut):
+    """A winning rule with count set and a rule id past the rule counters gives an error
+    with the default action, while a lower-priority rule or an uncounted rule does not."""
+    bench = Bench(dut, 26)
+    rng = bench.rng
+    await bench.start()
+    beyond = M.RULE_COUNTER_DEPTH
+    cases = {
+        "counted winner past the counters": [(0, beyond, 1), (1, 5, 1)],
+        "counted winner on the last counter": [(0, beyond - 1, 1), (1, beyond, 1)],
+        "uncounted winner past the counters": [(0, (1 << 14) - 1, 0), (1, 7, 1)],
+        "counted loser past the counters": [(1, beyond + 9, 1), (0, 3, 1)],
+    }
+    walks = {}
+    for row, (name, ranked) in enumerate(cases.items()):
+        family = row % 2
+        rules = []
+        for rank, rule_id, count in ranked:
+            rule = wildcard_rule(rng, family)
+            rule.update(src_len=0, dst_len=0, proto_mask=0, dscp_mask=0, tcp_flags_mask=0,
+                        port_class_mask=0, rank=rank, rule_id=rule_id, count=count)
+            rules.append(rule)
+        rules += [None] * ((M.SLOTS if family == M.IPV4 else M.LANES) - len(rules))
+        bench.write_row(row, row_words(family, rules))
+        walks[name] = walk_record(random_key(rng, family), row, 0b11, random_action(rng))
+    await bench.drain()
+    outcomes = {}
+    for name, walk in walks.items():
+        before = (bench.hits, bench.errors)
+        for _ in range(4):
+            await bench.key(walk)
+        await bench.drain()
+        outcomes[name] = (bench.hits - before[0], bench.errors - before[1])
+    dut._log.info("hits and errors per case %s", outcomes)
+    assert outcomes["counted winner past the counters"] == (0, 4)
+    for name in ("counted winner on the last counter", "uncounted winner past the counters",
+                 "counted loser past the counters"):
+        assert outcomes[name] == (4, 0), name

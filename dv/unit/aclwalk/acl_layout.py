@@ -89,6 +89,9 @@ NODE_WIDTH = 64
 # Small build sizes
 NODE_DEPTH = 256
 ACL_ROWS = 128
+NEXT_HOP_DEPTH = 1024
+GROUP_DEPTH = 128
+RULE_COUNTER_DEPTH = 256
 
 
 def level_mem(level):

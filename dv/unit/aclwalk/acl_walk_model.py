@@ -83,18 +83,28 @@ def walk(fields, tables):
         if kind_bits == A.NODE_LEAF:
             leaf = A.LEAF.unpack(node_word)
             out.update(leaf=1, row=leaf["row"], slot_mask=leaf["slot_mask"])
+            out["error"] = int(leaf["row"] >= A.ACL_ROWS)
             break
         if kind_bits != A.NODE_INTERNAL or level == A.ACL_LEVELS:
             break
         node = A.INTERNAL.unpack(node_word)
+        if block_beyond(node):
+            out["error"] = 1
+            break
         level += 1
-        addr = (node["child_base"] + child_index(fields, node)) % A.NODE_DEPTH
+        addr = node["child_base"] + child_index(fields, node)
         reads.append((level, addr))
         node_word, kind = tables.read(A.level_mem(level), addr)
         if kind == "double":
             out["error"] = 1
             break
     return out, reads
+
+
+def block_beyond(node):
+    """Cut widths above 8 in total, or a child block that ends past the next bank."""
+    widths = sum(A.CUT.unpack(node[name])["width"] for name in ("cut0", "cut1", "cut2"))
+    return widths > 8 or node["child_base"] + (1 << widths) > A.NODE_DEPTH
 
 
 # COMMAND CHECKS
@@ -113,22 +123,28 @@ def node_bad(word, level, ipv6_root=False):
                 or (ipv6_root and leaf["slot_mask"] >> 8 != 0))
     if kind == A.NODE_INTERNAL:
         node = A.INTERNAL.unpack(word)
-        widths = sum(A.CUT.unpack(node[name])["width"] for name in ("cut0", "cut1", "cut2"))
         return (level == A.ACL_LEVELS or any(cut_bad(node[n]) for n in ("cut0", "cut1", "cut2"))
-                or widths > 8 or node["child_base"] + (1 << widths) > A.NODE_DEPTH)
+                or block_beyond(node))
     return True
+
+
+def target_valid(kind, index):
+    """A next hop or a group inside its table."""
+    return (kind == 0 and index < A.NEXT_HOP_DEPTH) or (kind == 1 and index < A.GROUP_DEPTH)
 
 
 def action_bad(action_word):
     action = A.ACTION.unpack(action_word)
-    return bool(action["redirect"]) and action["kind"] >= 2
+    return bool(action["redirect"]) and not target_valid(action["kind"], action["index"])
 
 
 def rule_bad(layout, word, max_len):
     rule = layout.unpack(word)
     if not rule["valid"]:
         return False
-    return rule["src_len"] > max_len or rule["dst_len"] > max_len or action_bad(rule["action"])
+    counted = A.ACTION.unpack(rule["action"])["count"]
+    return (rule["src_len"] > max_len or rule["dst_len"] > max_len or action_bad(rule["action"])
+            or (counted and rule["rule_id"] >= A.RULE_COUNTER_DEPTH))
 
 
 def check_command(cmd_word):

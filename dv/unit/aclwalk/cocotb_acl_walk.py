@@ -2,7 +2,7 @@
 
 import os
 import random
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -99,9 +99,11 @@ class TreeBuilder:
 
     def root(self, root_node=None):
         rng = self.rng
+        kind = rng.getrandbits(1)
+        index = rng.randrange(A.GROUP_DEPTH if kind else A.NEXT_HOP_DEPTH)
         action = A.ACTION.pack(deny=rng.getrandbits(1), redirect=rng.getrandbits(1),
                                count=rng.getrandbits(1), qos=rng.getrandbits(4),
-                               kind=rng.getrandbits(1), index=rng.getrandbits(16))
+                               kind=kind, index=index)
         node = root_node if root_node is not None else self.node(1)
         return A.ROOT.pack(valid=1, family=int(self.ipv6), default_action=action, node=node)
 
@@ -127,6 +129,7 @@ class Bench:
         self.expected_corr_reads = 0
         self.profiles = [self.random_profile() for _ in range(NUM_PROFILE)]
         self.posts = deque()
+        self.last_read = Counter()  # ((level, address), error) of the last word each key read
         self.running = True
         self.paused = False
 
@@ -284,6 +287,8 @@ class Bench:
     def record_stats(self, fields, expected, reads):
         stats = self.stats
         stats["max_reads"] = max(stats["max_reads"], len(reads))
+        if reads:
+            self.last_read[(reads[-1], expected["error"])] += 1
         if not fields["enable"]:
             stats["disabled"] += 1
         elif expected["error"]:
@@ -694,6 +699,18 @@ def directed_bad_commands():
         "IPv6 redirect kind 3": rule_cmd(A.RULE6.pack(**dict(
             rule6, action=A.ACTION.pack(redirect=1, kind=3))), 1),
         "rule row": rule_cmd(A.RULE4.pack(**rule4), 0, row=A.ACL_ROWS),
+        "root default redirect past the next hops": root_cmd(A.ROOT.pack(
+            valid=1, default_action=A.ACTION.pack(redirect=1, kind=0, index=A.NEXT_HOP_DEPTH))),
+        "root default redirect past the groups": root_cmd(A.ROOT.pack(
+            valid=1, default_action=A.ACTION.pack(redirect=1, kind=1, index=A.GROUP_DEPTH))),
+        "IPv4 redirect past the groups": rule_cmd(A.RULE4.pack(**dict(
+            rule4, action=A.ACTION.pack(redirect=1, kind=1, index=0xFFFF))) << 256, 0),
+        "IPv6 redirect past the next hops": rule_cmd(A.RULE6.pack(**dict(
+            rule6, action=A.ACTION.pack(redirect=1, kind=0, index=A.NEXT_HOP_DEPTH))), 1),
+        "IPv4 counted rule past the counters": rule_cmd(A.RULE4.pack(**dict(
+            rule4, rule_id=A.RULE_COUNTER_DEPTH, action=A.ACTION.pack(count=1))), 0),
+        "IPv6 counted rule past the counters": rule_cmd(A.RULE6.pack(**dict(
+            rule6, rule_id=(1 << 14) - 1, action=A.ACTION.pack(count=1))), 1),
     }
     good = {
         "leaf of 8 slots": node_cmd(good_leaf),
@@ -711,6 +728,16 @@ def directed_bad_commands():
             rule4, action=A.ACTION.pack(redirect=0, kind=3))), 0),
         "invalid rule with long prefixes": rule_cmd(A.RULE6.pack(src_len=200, dst_len=255), 1),
         "switch": A.command(A.OP_ACL_SWITCH, A.SWITCH_CMD.pack(table_id=63)),
+        "redirect to the last next hop": rule_cmd(A.RULE4.pack(**dict(
+            rule4, action=A.ACTION.pack(redirect=1, kind=0, index=A.NEXT_HOP_DEPTH - 1))), 0),
+        "root redirect to the last group": root_cmd(A.ROOT.pack(
+            valid=1, default_action=A.ACTION.pack(redirect=1, kind=1, index=A.GROUP_DEPTH - 1))),
+        "target past the table without redirect": rule_cmd(A.RULE6.pack(**dict(
+            rule6, action=A.ACTION.pack(redirect=0, kind=1, index=0xFFFF))), 1),
+        "counted rule on the last counter": rule_cmd(A.RULE4.pack(**dict(
+            rule4, rule_id=A.RULE_COUNTER_DEPTH - 1, action=A.ACTION.pack(count=1))), 0),
+        "uncounted rule past the counters": rule_cmd(A.RULE6.pack(**dict(
+            rule6, rule_id=(1 << 14) - 1, action=A.ACTION.pack(count=0))), 1),
     }
     return cases, good
 
@@ -784,3 +811,55 @@ async def test_reset_in_traffic(dut):
     await bench.settle(1000)
     await bench.drain()
     assert bench.keys_checked > 500
+
+
+@cocotb.test()
+async def test_pointer_range(dut):
+    """Words planted with MEM_WRITE that point past a bank: a child block that ends past the
+    next bank, cuts wider than 8 bits and leaf rows past the lanes end the walk with an
+    error and no read, while a block that ends exactly at the bank top is walked."""
+    bench = Bench(dut, 16)
+    for index, profile in enumerate(bench.profiles):
+        profile.update(acl4_enable=1, acl4_table=2 * (index % 2), acl6_enable=1, acl6_table=1)
+    await bench.start()
+    builder = TreeBuilder(bench.rng, False, (0, 16))
+    proto_cut = A.CUT.pack(field=A.F_PROTO, offset=0, width=2)
+    top = A.NODE_DEPTH - 4
+
+    # Table 0: a checked root whose block of four ends at the bank top, with planted children
+    children = [
+        A.LEAF.pack(slot_mask=0x3, row=A.ACL_ROWS - 1, kind=A.NODE_LEAF),
+        A.LEAF.pack(slot_mask=0x3, row=A.ACL_ROWS, kind=A.NODE_LEAF),
+        A.INTERNAL.pack(child_base=A.NODE_DEPTH - 1, cut0=A.CUT.pack(field=A.F_PROTO, offset=2,
+                                                                     width=1),
+                        kind=A.NODE_INTERNAL),
+        A.INTERNAL.pack(child_base=0, cut0=A.CUT.pack(field=A.F_SRC_PORT, offset=0, width=5),
+                        cut1=A.CUT.pack(field=A.F_DST_PORT, offset=0, width=4),
+                        kind=A.NODE_INTERNAL),
+    ]
+    for offset, word in enumerate(children):
+        await bench.mem_write_raw(A.level_mem(2), top + offset, A.NODE_WIDTH, word, [])
+    root = A.INTERNAL.pack(child_base=top, cut0=proto_cut, kind=A.NODE_INTERNAL)
+    payload = A.ROOT_CMD.pack(root=builder.root(root), table_id=0)
+    await bench.acl_command(A.command(A.OP_ACL_ROOT, payload, beats=2), expect_bad=False)
+
+    # Table 2: a planted root whose block starts two words below the top and holds four
+    root = A.INTERNAL.pack(child_base=A.NODE_DEPTH - 2, cut0=proto_cut, kind=A.NODE_INTERNAL)
+    await bench.mem_write_raw(A.MEM_ACL_ROOT, 2 * 2, A.ROOT_WIDTH, builder.root(root), [])
+
+    # Table 1: a planted IPv6 root leaf far past the rows of the small build
+    leaf = A.LEAF.pack(slot_mask=0x1, row=2047, kind=A.NODE_LEAF)
+    root6 = A.ROOT.pack(valid=1, family=1, node=leaf)
+    await bench.mem_write_raw(A.MEM_ACL_ROOT, 1 * 2, A.ROOT_WIDTH, root6, [])
+
+    await bench.settle(3000)
+    await bench.drain()
+    ends = bench.last_read
+    dut._log.info("checked %d keys, last reads %s", bench.keys_checked, dict(ends))
+    assert bench.keys_checked == bench.keys_accepted
+    assert ends[((2, top), 0)] > 0, "no key reached the leaf at the last row"
+    for offset in (1, 2, 3):
+        assert ends[((2, top + offset), 1)] > 0, f"no key ended with an error at child {offset}"
+    assert ends[((1, 2 * 2), 1)] > 0, "no key met the root whose block passes the bank"
+    assert ends[((1, 1 * 2), 1)] > 0, "no key met the root leaf past the rows"
+    assert bench.ecc_uncorr == 0 and bench.ecc_corr == 0

@@ -72,4 +72,4 @@ def test_acl_walk():
     cases = root.findall(".//testcase")
     failed = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None]
     assert not failed, f"failed: {failed}"
-    assert len(cases) == 5, f"{len(cases)} of 5 tests ran"
+    assert len(cases) == 6, f"{len(cases)} of 6 tests ran"
