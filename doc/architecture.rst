@@ -612,6 +612,65 @@ hop. Every error is counted and logged with its memory id, address and syndrome,
 that reads an uncorrectable word aborts before its commit and never writes the failed data back under
 a fresh codeword.
 
+Pointer range checks
+--------------------
+
+A pointer taken from a table word is compared with the depth of the table it names before it can
+reach that table's pins, so a word planted with MEM_WRITE never aliases a word in range. A pointer
+beyond its table sets the key's error flag, which the merge already turns into LOOKUP_ERROR, and
+the read is not made. Each compare sits in the stage that forms the address, beside the address
+logic and not behind it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pointer
+     - Module
+     - Stage
+     - How
+   * - Trie child word
+     - ``uaru_trie_level``
+     - bitmap stage of the parent (7, 10, ... 34)
+     - Both upper-part compares come from the corrected base, and the low carry of the child add
+       selects one, as in the carry-select add itself
+   * - Trie result word
+     - ``uaru_route_result``
+     - 38, used at 41
+     - The entry is one bit wider than the largest entry, so a base near the top cannot wrap. The
+       compare is kept off the read enable, and a word read at the truncated address is discarded
+       with its error event
+   * - Route result (next hop or group index)
+     - ``uaru_nexthop``
+     - 42
+     - Beside the existing kind check, on the merged target
+   * - Group member slots
+     - ``uaru_nexthop``
+     - 45
+     - ``slot_base + slot_count`` against the member depth, beside the slot multiply
+   * - Member next-hop index
+     - ``uaru_nexthop``
+     - 49
+     - Beside the member word's error check
+   * - ACL child block
+     - ``uaru_acl_walk_level``
+     - node stage of the parent
+     - Cut widths and ``child_base`` of the node word alone, beside the child index
+   * - ACL leaf row
+     - ``uaru_acl_walk_level``
+     - node stage of the leaf
+     - Compare of the leaf's row field
+   * - Counted rule id
+     - ``uaru_acl_leaf``
+     - 41
+     - Compare of the winner's rule id, which clears the hit
+
+The commands refuse the same pointers (``uaru_route_dispatch``, ``uaru_table_writer`` and
+``uaru_acl_cmd_check``). In the full-size build the next-hop index, member next-hop index, leaf row
+and rule id fields are exactly as wide as their tables, so those compares are constant and
+synthesis removes them. Two pointers need no check in either build. The next hop of a FORWARD
+result indexes the next-hop counters, whose depth equals the next-hop table's, and the ACL root and
+trie root addresses are formed from fields whose ranges fill their banks.
+
 Scrubber and error injection
 ----------------------------
 
