@@ -90,7 +90,7 @@ module uaru_table_writer
         req_next.mem = MEM_ECMP_GROUP;
         req_next.wdata = MaintDataW'(table_cmd.word);
         decode_bad = (32'(table_cmd.index) >= EcmpGroupDepth) ||
-            (group_word.slot_count > MaxSlotCount) || !ecmp_group_in_range(group_word);
+            (group_word.slot_count > MaxSlotCount) || !ecmp_slots_in_range(group_word.slot_base, group_word.slot_count);
       end
       OP_ECMP_MEMBER: begin
         req_next.mem = MEM_ECMP_MEMBER;

@@ -258,7 +258,7 @@ module uaru_nexthop
         group_checked_s45.match_len = '0;
       end else if (group_s45.slot_count == '0) begin
         group_checked_s45.status = RES_NO_ROUTE;
-      end else if (!ecmp_group_in_range(group_s45)) begin
+      end else if (!ecmp_slots_in_range(group_s45.slot_base, group_s45.slot_count)) begin
         group_checked_s45.status = RES_LOOKUP_ERROR;
         group_checked_s45.source = SRC_NONE;
         group_checked_s45.match_len = '0;

@@ -491,8 +491,9 @@ package uaru_pkg;
     endcase
   endfunction
 
-  function automatic logic ecmp_group_in_range(input ecmp_group_t group);
-    return (32'(group.slot_base) + 32'(group.slot_count)) <= EcmpMemberDepth;
+  function automatic logic ecmp_slots_in_range(input logic [NextHopIdxW-1:0] slot_base,
+                                               input logic [EcmpSlotCountW-1:0] slot_count);
+    return (32'(slot_base) + 32'(slot_count)) <= EcmpMemberDepth;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -92,10 +92,12 @@ module uaru_acl_walk_level_sva
   // POINTER RANGE
   // The child word is inside the next bank without a wrap of the add, and a
   // leaf that the matcher may read names a row inside the lanes.
-  a_child_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    level_child_walk_s2.key.slot.valid && level_child_walk_s2.read
-      |-> 32'(internal_s2.child_base) + 32'(acl_child_index(key_s2, internal_s2)) < ChildDepth);
+  if (Level < AclLevels) begin : g_child_range
+    a_child_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      level_child_walk_s2.key.slot.valid && level_child_walk_s2.read
+        |-> 32'(internal_s2.child_base) + 32'(acl_child_index(key_s2, internal_s2)) < ChildDepth);
+  end
 
   a_leaf_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

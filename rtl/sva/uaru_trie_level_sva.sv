@@ -77,9 +77,11 @@ module uaru_trie_level_sva
       |-> level_child_walk_s2.child_addr == node_s2.child_base + ChildBaseW'(child_offset_s2));
 
   // The child read lies inside the next bank, without a wrap of the add
-  assert property (@(posedge clk) disable iff (!rst_n)
-    level_child_walk_s2.key.slot.valid && level_child_walk_s2.read
-      |-> 32'(node_s2.child_base) + 32'(child_offset_s2) < ChildDepth);
+  if (Level < NumTrieLevel) begin : g_child_range
+    assert property (@(posedge clk) disable iff (!rst_n)
+      level_child_walk_s2.key.slot.valid && level_child_walk_s2.read
+        |-> 32'(node_s2.child_base) + 32'(child_offset_s2) < ChildDepth);
+  end
 
   // MATCH LENGTH
   assert property (@(posedge clk) disable iff (!rst_n)

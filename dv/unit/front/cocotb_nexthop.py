@@ -597,7 +597,7 @@ async def test_pointer_range(dut):
     members = DEPTH[S.MEM_ECMP_MEMBER]
     last_next_hop = DEPTH[S.MEM_NEXT_HOP] - 1
     last_group = DEPTH[S.MEM_ECMP_GROUP] - 1
-    free = [index for index in range(DEPTH[S.MEM_ECMP_GROUP] - 1) if index not in groups]
+    free = [index for index in range(1, DEPTH[S.MEM_ECMP_GROUP] - 1) if index not in groups]
 
     # Planted words. Next hop 0 and group 0 are poisoned, so a read that wrapped to them
     # would raise an event, and check_ecc expects none in this test.
@@ -617,7 +617,8 @@ async def test_pointer_range(dut):
     bench.post_write(S.MEM_ECMP_MEMBER, members - 200, DEPTH[S.MEM_NEXT_HOP])
     bench.post_write(S.MEM_ECMP_MEMBER, members - 199, 0xFFFF)
     bench.post_write(S.MEM_NEXT_HOP, 0, 0, flip=0b11)
-    bench.post_write(S.MEM_ECMP_GROUP, 0 if 0 not in groups else free[4], 0, flip=0b11)
+    if 0 not in groups:
+        bench.post_write(S.MEM_ECMP_GROUP, 0, 0, flip=0b11)
     await bench.idle_until_done()
 
     route = dict(tag=0x55, family=1, pkt_len=64, route_enable=1, lookup_error=0, hit=1,

@@ -650,34 +650,38 @@ def with_field(word, lsb, width, value):
 def walk_in_range(images, family, vrf, addr):
     """The key's route from the words as stored, where a child or result word at or above
     its memory's depth ends the walk with a lookup error instead of being truncated.
-    Returns (expectation, [(mem, addr, rank)] of the words whose match or child was used)."""
+    Returns (expectation, steps), a step being ("child", mem, addr, child rank) for each word
+    whose child the key followed and ("match", mem, addr, result rank) for its final match."""
     word = images[MEM_TRIE_L1].get((family << 8) | vrf, 0)
     default_valid = (word >> 242) & 1
     default_result = (word >> 224) & ((1 << ROUTE_RES_W) - 1)
     mem, where, match, path = MEM_TRIE_L1, (family << 8) | vrf, None, []
     level = 1
     while True:
+        result_base = (word >> RESULT_BASE_LSB) & ((1 << 17) - 1)
+        child_base = (word >> CHILD_BASE_LSB) & 0xFFFF
         found, ext_hit, child = level_reference(
             level,
             family,
             addr,
             (word >> 1) & ((1 << 126) - 1),
             (word >> 127) & ((1 << 64) - 1),
-            (word >> RESULT_BASE_LSB) & ((1 << 17) - 1),
-            (word >> CHILD_BASE_LSB) & 0xFFFF,
+            result_base,
+            child_base,
         )
         if found:
             match = found
-            path.append(("match", mem, where))
+            match_step = ("match", mem, where, found[1] - result_base * RESULTS_PER_WORD)
         if not (ext_hit and has_child_level(level, family)):
             break
-        path.append(("child", mem, where))
+        path.append(("child", mem, where, child - child_base))
         if child >= FULL_DEPTHS[level + 1]:
             return LOOKUP_ERROR, path
         level += 1
         mem, where = level - 1, child
         word = images[mem].get(child, 0)
     if match:
+        path.append(match_step)
         length, entry = match
         if entry // RESULTS_PER_WORD >= RESULT_DEPTH:
             return LOOKUP_ERROR, path
@@ -734,51 +738,54 @@ async def pointers_beyond_banks(dut):
         key["route_enable"] = 1
         keys.append(key)
 
-    def users(kind, mems):
-        """The node whose child (or match) most keys use, among nodes in the given memories,
-        with the keys that use it."""
-        count = Counter()
+    def users(kind, mems, high):
+        """Among the nodes of the given memories, the one whose child (or final match) is used
+        by most keys on both sides of a rank split, and the keys that use it. high(node, rank)
+        tells the sides apart."""
+        sides = {}
         for key in keys:
             _, path = walk_in_range(images, key["family"], key["vrf"], key["dst_addr"])
-            for step in path:
-                if step[0] == kind and step[1] in mems:
-                    count[step[1:]] += 1
-        node = count.most_common(1)[0][0]
-        readers = [
-            key
-            for key in keys
-            if ((kind,) + node) in walk_in_range(images, key["family"], key["vrf"], key["dst_addr"])[1]
-        ]
+            for step, mem, where, rank in path:
+                if step == kind and mem in mems:
+                    sides.setdefault((mem, where), Counter())[high((mem, where), rank)] += 1
+        node = max(sides, key=lambda node: min(sides[node][False], sides[node][True]))
+        assert min(sides[node].values()) > 0 and len(sides[node]) == 2, "no node fits the split"
+        readers = []
+        for key in keys:
+            _, path = walk_in_range(images, key["family"], key["vrf"], key["dst_addr"])
+            if any(step[:3] == (kind,) + node for step in path):
+                readers.append(key)
         return node, readers
+
+    def children(node):
+        return bin((images[node[0]][node[1]] >> 127) & ((1 << 64) - 1)).count("1")
 
     # No ECC event is expected anywhere in this test, so check_ecc fails on any
     coverage = Counter()
     bench.watch_ecc = {}
 
     # Child block of a level-2 node at the very end of level 3, then one word past it
-    node, readers = users("child", (1,))
-    children = bin((images[node[0]][node[1]] >> 127) & ((1 << 64) - 1)).count("1")
+    node, readers = users("child", (1,), lambda node, rank: rank == children(node) - 1)
+    count = children(node)
     depth = FULL_DEPTHS[3]
-    await relocate(bench, images, node, CHILD_BASE_LSB, 2, depth - children, children)
+    await relocate(bench, images, node, CHILD_BASE_LSB, 2, depth - count, count)
     await run_readers(bench, images, readers, coverage)
     assert coverage["beyond"] == 0, "a block that ends at the bank end was refused"
-    await relocate(bench, images, node, CHILD_BASE_LSB, 2, depth - children + 1, children)
+    await relocate(bench, images, node, CHILD_BASE_LSB, 2, depth - count + 1, count)
     await run_readers(bench, images, readers, coverage)
     assert coverage["beyond"] > 0, "no key used the child past the bank end"
 
     # Child base at the last word of level 4, so the next children carry out of 16 bits
-    node, readers = users("child", (2,))
-    children = bin((images[node[0]][node[1]] >> 127) & ((1 << 64) - 1)).count("1")
-    assert children >= 2, "the level-3 node has a single child"
+    node, readers = users("child", (2,), lambda node, rank: rank > 0)
     before = Counter(coverage)
-    await relocate(bench, images, node, CHILD_BASE_LSB, 3, FULL_DEPTHS[4] - 1, children)
+    await relocate(bench, images, node, CHILD_BASE_LSB, 3, FULL_DEPTHS[4] - 1, children(node))
     await run_readers(bench, images, readers, coverage)
     assert coverage["beyond"] > before["beyond"], "no key used a wrapped child"
     assert coverage["inside"] > before["inside"], "no key used the last word of level 4"
 
     # Result block at the last word of the result memory. Ranks 4 and up lie past the top
     # and alias low words, so those words get an uncorrectable error that nobody may see.
-    node, readers = users("match", tuple(range(11)))
+    node, readers = users("match", tuple(range(11)), lambda node, rank: rank >= 4)
     before = Counter(coverage)
     await relocate(bench, images, node, RESULT_BASE_LSB, MEM_ROUTE_RESULT, RESULT_DEPTH - 1, 32)
     planted = 0
