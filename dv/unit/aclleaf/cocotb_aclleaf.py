@@ -237,19 +237,22 @@ def random_key(rng, family):
                 port_class=rng.getrandbits(8))
 
 
-def random_rule_id(rng):
-    """Mostly ids with a counter word in the small build, sometimes any 14-bit id."""
-    return rng.getrandbits(14) if rng.random() < 0.1 else rng.randrange(M.RULE_COUNTER_DEPTH)
+def counted_in_range(rule):
+    """A counted rule keeps an id with a counter word of the small build, as ACL_RULE
+    requires. Uncounted rules keep any 14-bit id."""
+    if rule["count"]:
+        rule["rule_id"] %= M.RULE_COUNTER_DEPTH
+    return rule
 
 
 def wildcard_rule(rng, family):
     """A valid rule that matches every key."""
-    rule = dict(valid=1, rule_id=random_rule_id(rng), rank=rng.getrandbits(16),
+    rule = dict(valid=1, rule_id=rng.getrandbits(14), rank=rng.getrandbits(16),
                 src_port_lo=0, src_port_hi=FULL, dst_port_lo=0, dst_port_hi=FULL)
     rule.update(random_action(rng))
     for field, width in (("proto", 8), ("dscp", 6), ("tcp_flags", 8), ("port_class", 8)):
         rule[field] = rng.getrandbits(width)
-    return rule
+    return counted_in_range(rule)
 
 
 def rule_near(rng, key, bias=0.85):
@@ -258,7 +261,7 @@ def rule_near(rng, key, bias=0.85):
     width = 128 if family == M.IPV6 else 32
     rule = wildcard_rule(rng, family)
     rule["rank"] = rng.choice([rng.getrandbits(16), rng.randrange(4)])
-    rule["rule_id"] = rng.choice([random_rule_id(rng), rng.randrange(4)])
+    rule["rule_id"] = rng.choice([rng.getrandbits(14), rng.randrange(4)])
     for side in ("src", "dst"):
         length = rng.randint(0, width)
         prefix = rng.getrandbits(width)
@@ -289,7 +292,7 @@ def rule_near(rng, key, bias=0.85):
         rule[field + "_mask"], rule[field] = mask, value
     if rng.random() < 0.05:
         rule["valid"] = 0
-    return rule
+    return counted_in_range(rule)
 
 
 def row_words(family, rules):
@@ -551,11 +554,11 @@ async def test_eight_rules_and_ties(dut):
                     rule = rule_near(rng, key, bias=1.0)
                     rule["valid"] = 1
                     if kind == "ranks":
-                        rule.update(rank=rng.getrandbits(16), rule_id=rng.getrandbits(14))
+                        rule.update(rank=rng.getrandbits(16), rule_id=rng.getrandbits(8))
                     elif kind == "rule ids":
-                        rule.update(rank=77, rule_id=rng.getrandbits(14))
+                        rule.update(rank=77, rule_id=rng.getrandbits(8))
                     elif kind == "slots":
-                        rule.update(rank=77, rule_id=1234)
+                        rule.update(rank=77, rule_id=234)
                     else:
                         rule.update(rank=rng.choice([5, 6]), rule_id=rng.choice([9, 10]))
                     rules[slot] = rule
