@@ -131,9 +131,10 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   route command is repaired from the new golden word, so its keys can see the change a few bubbles
   before the commit point. The repair handles one entry at a time, and each key reports only the
   lowest broken entry, so the error counters count keys rather than entries.
-- An entry planted in the long-prefix array with MEM_WRITE is not in the engine's free-entry bitmap,
-  so a later insert may take its index. A leaf row beyond the rule rows, planted with MEM_WRITE,
-  aliases a row in range.
+- MEM_WRITE does not update the books of the engine that owns a table (the allocators, the
+  long-prefix free-entry bitmap, the host-table route count). The interface specification gives the
+  outcome for each table. A word planted in a trie or result block in use leaves the later route
+  commands of that VRF and family without a specified outcome until the host restores the word.
 - The host-table search near full load can take about 2,800 clocks for one insert, because each
   bucket read costs one bubble. The 64K-route fill at full size has been run in the model only.
 - The clear of the last moved entry's old slot after an abort in the moves (DR-17) cannot be reached
