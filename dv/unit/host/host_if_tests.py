@@ -744,7 +744,8 @@ async def test_index_limits(dut):
     pointers = [
         (OP_ECMP_GROUP, (2 << 16) | (members - 2), ST_OK),
         (OP_ECMP_GROUP, (3 << 16) | (members - 2), ST_BAD_COMMAND),
-        (OP_ECMP_GROUP, (1 << 16) | 0xFFFF, ST_BAD_COMMAND),
+        (OP_ECMP_GROUP, (1 << 16) | (members - 1), ST_OK),
+        (OP_ECMP_GROUP, (2 << 16) | 0xFFFF, ST_BAD_COMMAND),
         (OP_ECMP_MEMBER, next_hops - 1, ST_OK),
     ]
     if next_hops <= 0xFFFF:
