@@ -237,6 +237,14 @@ def random_key(rng, family):
                 port_class=rng.getrandbits(8))
 
 
+def counted_in_range(rule):
+    """A counted rule keeps an id with a counter word of the small build, as ACL_RULE
+    requires. Uncounted rules keep any 14-bit id."""
+    if rule["count"]:
+        rule["rule_id"] %= M.RULE_COUNTER_DEPTH
+    return rule
+
+
 def wildcard_rule(rng, family):
     """A valid rule that matches every key."""
     rule = dict(valid=1, rule_id=rng.getrandbits(14), rank=rng.getrandbits(16),
@@ -244,7 +252,7 @@ def wildcard_rule(rng, family):
     rule.update(random_action(rng))
     for field, width in (("proto", 8), ("dscp", 6), ("tcp_flags", 8), ("port_class", 8)):
         rule[field] = rng.getrandbits(width)
-    return rule
+    return counted_in_range(rule)
 
 
 def rule_near(rng, key, bias=0.85):
@@ -284,7 +292,7 @@ def rule_near(rng, key, bias=0.85):
         rule[field + "_mask"], rule[field] = mask, value
     if rng.random() < 0.05:
         rule["valid"] = 0
-    return rule
+    return counted_in_range(rule)
 
 
 def row_words(family, rules):
@@ -546,11 +554,11 @@ async def test_eight_rules_and_ties(dut):
                     rule = rule_near(rng, key, bias=1.0)
                     rule["valid"] = 1
                     if kind == "ranks":
-                        rule.update(rank=rng.getrandbits(16), rule_id=rng.getrandbits(14))
+                        rule.update(rank=rng.getrandbits(16), rule_id=rng.getrandbits(8))
                     elif kind == "rule ids":
-                        rule.update(rank=77, rule_id=rng.getrandbits(14))
+                        rule.update(rank=77, rule_id=rng.getrandbits(8))
                     elif kind == "slots":
-                        rule.update(rank=77, rule_id=1234)
+                        rule.update(rank=77, rule_id=234)
                     else:
                         rule.update(rank=rng.choice([5, 6]), rule_id=rng.choice([9, 10]))
                     rules[slot] = rule
@@ -637,3 +645,44 @@ async def test_lane_errors(dut):
     assert bench.errors == counts["error"] and counts["error"] > 400
     assert counts["clean"] > 700
     assert bench.ecc_seen > 600
+
+
+@cocotb.test()
+async def test_counter_range(dut):
+    """A winning rule with count set and a rule id past the rule counters gives an error
+    with the default action, while a lower-priority rule or an uncounted rule does not."""
+    bench = Bench(dut, 26)
+    rng = bench.rng
+    await bench.start()
+    beyond = M.RULE_COUNTER_DEPTH
+    cases = {
+        "counted winner past the counters": [(0, beyond, 1), (1, 5, 1)],
+        "counted winner on the last counter": [(0, beyond - 1, 1), (1, beyond, 1)],
+        "uncounted winner past the counters": [(0, (1 << 14) - 1, 0), (1, 7, 1)],
+        "counted loser past the counters": [(1, beyond + 9, 1), (0, 3, 1)],
+    }
+    walks = {}
+    for row, (name, ranked) in enumerate(cases.items()):
+        family = row % 2
+        rules = []
+        for rank, rule_id, count in ranked:
+            rule = wildcard_rule(rng, family)
+            rule.update(src_len=0, dst_len=0, proto_mask=0, dscp_mask=0, tcp_flags_mask=0,
+                        port_class_mask=0, rank=rank, rule_id=rule_id, count=count)
+            rules.append(rule)
+        rules += [None] * ((M.SLOTS if family == M.IPV4 else M.LANES) - len(rules))
+        bench.write_row(row, row_words(family, rules))
+        walks[name] = walk_record(random_key(rng, family), row, 0b11, random_action(rng))
+    await bench.drain()
+    outcomes = {}
+    for name, walk in walks.items():
+        before = (bench.hits, bench.errors)
+        for _ in range(4):
+            await bench.key(walk)
+        await bench.drain()
+        outcomes[name] = (bench.hits - before[0], bench.errors - before[1])
+    dut._log.info("hits and errors per case %s", outcomes)
+    assert outcomes["counted winner past the counters"] == (0, 4)
+    for name in ("counted winner on the last counter", "uncounted winner past the counters",
+                 "counted loser past the counters"):
+        assert outcomes[name] == (4, 0), name

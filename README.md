@@ -134,15 +134,16 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   check, and neither the gate-level test nor the reset check from X has been run on the current
   netlist. The small `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last
   check.
-- An entry planted in the long-prefix array with MEM_WRITE is not in the engine's free-entry bitmap,
-  so a later insert may take its index. A leaf row beyond the rule rows, planted with MEM_WRITE,
-  aliases a row in range.
-- Near full load one host insert can take well over the 1,600-clock average of use case 2, because
-  every bucket read of the search waits for a bubble. At 90 % load the worst of 1,024 inserts took
-  2,407 clocks with 49 bucket reads, although the average was 336.7 clocks.
+- Near full load one host insert waits for many bubbles, because every bucket read of the search
+  takes one. At 90 % load the worst of 1,024 inserts took 2,407 clocks with 49 bucket reads, while
+  the average was 336.7 clocks, within the specification's average of 1,600.
 - `make hostfill` runs outside `make test` and CI, because it simulates about 7 million clocks
   (about 30 minutes on a shared machine). Its 90 % table was built by the model's placement, so
   only the last 1,024 of its routes went through the RTL.
+- MEM_WRITE does not update the books of the engine that owns a table (the allocators, the
+  long-prefix free-entry bitmap, the host-table route count). The interface specification gives the
+  outcome for each table. A word planted in a trie or result block in use leaves the later route
+  commands of that VRF and family without a specified outcome until the host restores the word.
 - The clear of the last moved entry's old slot after an abort in the moves (DR-17) cannot be reached
   from the ports; only `dv/unit/cuckoo` covers it.
 - Proofs run at small sizes: the allocator is proved unbounded at 64 words, and the counter
