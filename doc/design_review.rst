@@ -294,18 +294,13 @@ Findings
        ``make formal``.
    * - CR-06
      - The long-prefix repair cases (the unit case ``long_prefix_errors_repaired`` and the top-level
-       ``test_hostlp_repair``) fail, one of them for an unknown cause. A repair could also show a
-       command's new entry before the command's commit point.
-     - Data corruption
+       ``test_hostlp_repair``) fail, one of them for an unknown cause.
+     - Unknown
      - The unit case waited for its compare-array event one stage late, a test fault. The reference
        model dropped a repaired entry instead of reloading it from the golden copy, and the top-level
-       test kept a second model of the repair; the model now reloads from the golden word and the
-       test uses it. A repair write is now void while a route command has marked the entry (golden
-       written, array not yet) or when either copy was written after the repair's golden read.
-     - ``dv/unit/hostlp`` cases ``long_prefix_errors_repaired`` and
-       ``long_prefix_repair_waits_for_commit``, ``test_hostlp[test_hostlp_repair]``,
-       ``test_long_prefix[test_lp_repair_commit_point]`` and
-       ``test_long_prefix[test_lp_repair_golden_rewrite]``.
+       test kept a second model of the repair. The model now reloads from the golden word and the
+       test uses the reference model.
+     - ``dv/unit/hostlp`` case ``long_prefix_errors_repaired`` and ``test_hostlp[test_hostlp_repair]``.
    * - CR-07
      - CI ran the tests one at a time and took 4,460 s on 8 cores, so with coverage and formal added
        it would pass the 120-minute limit on a smaller machine.
@@ -317,8 +312,13 @@ Findings
      - A long-prefix entry planted with MEM_WRITE is not in the engine's free-entry bitmap, and a
        leaf row beyond the rule rows aliases a row in range.
      - Data corruption
-     - Not fixed yet. The outcomes are not specified, and the case is in the README known issues.
-     - None yet.
+     - The interface specification gives the outcome of MEM_WRITE into every managed table (section
+       MEM_WRITE into managed tables). A pointer beyond its table gives the key LOOKUP_ERROR (trie
+       child and result words, route results, group slot ranges, member next hops, ACL child blocks,
+       leaf rows, counted rule ids), and a command that carries one completes BAD_COMMAND.
+     - ``test_top_raw::test_raw[...]``, one case per outcome, ``test_raw_range_host_full``, and the
+       unit cases ``pointers_beyond_banks`` (``dv/unit/trie``), ``test_pointer_range``
+       (``dv/unit/front``, ``dv/unit/aclwalk``) and ``test_counter_range`` (``dv/unit/aclleaf``).
    * - CR-09
      - A long-prefix entry breaks after a route command has written the new golden word and before
        its array write. The repair reloads the new word, so keys below the commit point see the
@@ -328,8 +328,9 @@ Findings
      - The repair unit marks an entry from a route golden write to the route array write, and voids
        a repair write to a marked entry or to an entry with either copy written since the repair's
        golden read. Keys below the commit point keep seeing the broken entry.
-     - ``dv/unit/hostlp`` ``long_prefix_repair_waits_for_commit`` (three orders), and two assertions
-       in the long-prefix checker.
+     - ``dv/unit/hostlp`` ``long_prefix_repair_waits_for_commit`` (three orders), two assertions
+       in the long-prefix checker, ``test_long_prefix[test_lp_repair_commit_point]`` and
+       ``test_long_prefix[test_lp_repair_golden_rewrite]``.
 
 Results
 -------
