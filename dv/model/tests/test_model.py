@@ -289,10 +289,16 @@ def test_frame_and_table_checks():
     assert model.decide(nh_write(1023, 0))[0] == ST_OK
     assert model.decide(nh_write(1024, 0))[0] == ST_BAD_COMMAND
     assert UaruModel("full").decide(nh_write(1024, 0))[0] == ST_OK
-    assert model.decide(ecmp_group(127, 0, 4096))[0] == ST_OK
+    assert model.decide(ecmp_group(127, 0, 2048))[0] == ST_OK
+    assert model.decide(ecmp_group(127, 1, 2048))[0] == ST_BAD_COMMAND
+    assert UaruModel("full").decide(ecmp_group(127, 0, 4096))[0] == ST_OK
     assert model.decide(ecmp_group(128, 0, 1))[0] == ST_BAD_COMMAND
     assert model.decide(ecmp_group(1, 0, 4097))[0] == ST_BAD_COMMAND
+    assert model.decide(ecmp_member(2047, 1023))[0] == ST_OK
+    assert model.decide(ecmp_member(2047, 1024))[0] == ST_BAD_COMMAND
     assert model.decide(ecmp_member(2048, 1))[0] == ST_BAD_COMMAND
+    assert model.decide(route_add(0, 0, 8, 0, index=1024))[0] == ST_BAD_COMMAND
+    assert model.decide(route_add(0, 0, 8, 0, kind=1, index=128))[0] == ST_BAD_COMMAND
     assert model.decide(mem_read(14, 2047))[0] == ST_OK
     assert model.decide(mem_read(15, 0))[0] == ST_BAD_COMMAND
     assert model.decide(mem_read(0, 512))[0] == ST_BAD_COMMAND

@@ -19,8 +19,9 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from . import secded
-from .acl import AclRoot, acl_search, key_field, slot_lane
+from .acl import AclRoot, AclRule, acl_search, key_field, slot_lane
 from .codec import Result, bits, flow_hash, host_buckets
+from .hostlp import host_slot, lp_entry, lp_match, unpack_host_slot, unpack_lp_entry
 from .consts import (
     ADDR_BITS,
     ALL_UNITS,
@@ -39,6 +40,7 @@ from .consts import (
     MEM_ECMP_MEMBER,
     MEM_HOST_SLOT0,
     MEM_LP_ARRAY,
+    MEM_LP_GOLDEN,
     MEM_NEXT_HOP,
     MEM_NH_COUNTER,
     MEM_RULE_COUNTER,
@@ -152,6 +154,7 @@ class TableState:
         self.route_counts = {}  # "host" and "long_prefix": routes held
         self.bad_host = set()  # (mem, bucket) of host slots holding an uncorrectable word
         self.bad_long_prefix = set()  # compare-array entries holding an uncorrectable word
+        self.lp_entries = {}  # long-prefix entry in use: (vrf, length, top, route result)
 
     def route_get(self, vrf, family, length, prefix):
         return self.routes.get((vrf, family), {}).get((length, prefix_top(family, length, prefix)))
@@ -211,6 +214,71 @@ class TableState:
         else:
             faults.discard(where)
 
+    # RAW WORDS IN MANAGED TABLES
+    def _lp_entry(self, index, route):
+        """A route command wrote long-prefix entry index in both copies, with route
+        (vrf, length, top, route result) or zero (None)."""
+        old = self.lp_entries.pop(index, None)
+        if old is not None:
+            self.route_remove(old[0], FAMILY_IPV6, old[1], old[2])
+        self.words.pop((MEM_LP_GOLDEN, index), None)
+        self.words.pop((MEM_LP_ARRAY, index), None)
+        self._track_fault(MEM_LP_ARRAY, index)
+        if route is not None:
+            self.lp_entries[index] = route
+            self.route_set(route[0], FAMILY_IPV6, route[1], route[2], route[3])
+
+    def lp_word(self, mem, index):
+        """(data, check) of long-prefix entry index in the golden copy or the compare
+        array: a raw word written since the last route command that wrote the entry,
+        else that command's entry."""
+        if (mem, index) in self.words:
+            return self.words[(mem, index)]
+        route = self.lp_entries.get(index)
+        if route is None:
+            return 0, 0
+        vrf, length, top, result = route
+        data = lp_entry(vrf, length, prefix_from_top(FAMILY_IPV6, length, top), result)
+        return data, secded.encode(data, mem_data_bits(mem))
+
+    def raw_long_prefix(self):
+        return any(mem == MEM_LP_ARRAY for mem, _ in self.words)
+
+    def raw_host(self, vrf, family, addr, buckets):
+        """(memory id, bucket, route result) of the first slot of the route's buckets that
+        holds the route in a word written by MEM_WRITE or by a command on such a word, or
+        None."""
+        if not any(mem in HOST_MEMS for mem, _ in self.words):
+            return None
+        width = ADDR_BITS[family]
+        addr &= (1 << width) - 1
+        for way, bucket in enumerate(host_buckets(vrf, family, addr, buckets)):
+            for mem in HOST_MEMS[way * HOST_SLOTS : (way + 1) * HOST_SLOTS]:
+                if (mem, bucket) not in self.words:
+                    continue
+                data, check = self.words[(mem, bucket)]
+                value, _, _, bad = secded.decode(data, check, mem_data_bits(mem))
+                slot = unpack_host_slot(value)
+                if bad or not slot["valid"]:
+                    continue
+                if (slot["family"], slot["vrf"], slot["addr"]) == (family, vrf, addr):
+                    return mem, bucket, slot["result"]
+        return None
+
+    def long_prefix_compare(self, vrf, addr, entries):
+        """(length, route result, entry) of the compare array's longest match for an IPv6
+        address, or None. Uncorrectable entries are left to the error checks."""
+        best = None
+        for index in range(entries):
+            data, check = self.lp_word(MEM_LP_ARRAY, index)
+            value, _, _, bad = secded.decode(data, check, mem_data_bits(MEM_LP_ARRAY))
+            if bad or not lp_match(value, vrf, addr):
+                continue
+            entry = unpack_lp_entry(value)
+            if best is None or entry["length"] > best[0]:
+                best = (entry["length"], entry["result"], index)
+        return best
+
     def apply(self, operation):
         kind = operation[0]
         if kind == "add":
@@ -229,8 +297,21 @@ class TableState:
             self.words[(mem, addr)] = (data ^ data_flips, check ^ check_flips)
             self._track_fault(mem, addr)
         elif kind == "lp_repair":
-            self.words.pop((MEM_LP_ARRAY, operation[1]), None)
-            self._track_fault(MEM_LP_ARRAY, operation[1])
+            index = operation[1]
+            golden = self.words.get((MEM_LP_GOLDEN, index))
+            if golden is None:
+                self.words.pop((MEM_LP_ARRAY, index), None)
+            else:
+                value = secded.decode(golden[0], golden[1], mem_data_bits(MEM_LP_GOLDEN))[0]
+                self.words[(MEM_LP_ARRAY, index)] = (value, secded.encode(value, mem_data_bits(MEM_LP_ARRAY)))
+            self._track_fault(MEM_LP_ARRAY, index)
+        elif kind == "lp_entry":
+            self._lp_entry(*operation[1:])
+        elif kind == "host_slot":
+            _, mem, bucket, data, count_change = operation
+            self.words[(mem, bucket)] = (data, secded.encode(data, mem_data_bits(mem)))
+            self.route_counts["host"] = self.route_counts.get("host", 0) + count_change
+            self._track_fault(mem, bucket)
         elif kind == "acl_root":
             _, table, version, root, check, rules = operation
             self.words[(MEM_ACL_ROOT, 2 * table + version)] = (root, check)
@@ -371,7 +452,7 @@ class UaruModel:
             prefix = bits(payload, 223, 96)
             if length > ADDR_BITS[family]:
                 return ST_BAD_COMMAND, None, False
-            if cmd.opcode != OP_ROUTE_DEL and (result >> 16) >= 2:
+            if cmd.opcode != OP_ROUTE_DEL and not self.valid_route_result(result):
                 return ST_BAD_COMMAND, None, False
             kind = route_kind_of_length(family, length)
             if kind == "host" and not self.built(UNIT_HOST):
@@ -379,6 +460,17 @@ class UaruModel:
             if kind == "long_prefix" and not self.built(UNIT_LONG_PREFIX):
                 return ST_UNSUPPORTED, None, False
             top = prefix_top(family, length, prefix)
+            if kind == "long_prefix":
+                return self._decide_long_prefix(cmd.opcode, vrf, length, top, result)
+            if kind == "host":
+                planted = self.head.raw_host(vrf, family, prefix, sizes["host_buckets"])
+                if planted is not None:
+                    mem, bucket, _ = planted
+                    if cmd.opcode == OP_ROUTE_ADD:
+                        return ST_EXISTS, None, False
+                    if cmd.opcode == OP_ROUTE_DEL:
+                        return ST_OK, ("host_slot", mem, bucket, 0, -1), True
+                    return ST_OK, ("host_slot", mem, bucket, host_slot(family, vrf, prefix, result), 0), True
             present = self.head.route_get(vrf, family, length, prefix) is not None
             if cmd.opcode == OP_ROUTE_ADD:
                 if present:
@@ -407,12 +499,14 @@ class UaruModel:
             entry = bits(payload, 47, 16)
             if index >= sizes["ecmp_group"] or bits(entry, 28, 16) > MAX_SLOT_COUNT:
                 return ST_BAD_COMMAND, None, False
+            if bits(entry, 15, 0) + bits(entry, 28, 16) > sizes["ecmp_member"]:
+                return ST_BAD_COMMAND, None, False
             return ST_OK, ("word", MEM_ECMP_GROUP, index, entry, secded.encode(entry, 32)), True
         if cmd.opcode == OP_ECMP_MEMBER:
             slot = bits(payload, 15, 0)
-            if slot >= sizes["ecmp_member"]:
-                return ST_BAD_COMMAND, None, False
             member = bits(payload, 31, 16)
+            if slot >= sizes["ecmp_member"] or member >= sizes["next_hop"]:
+                return ST_BAD_COMMAND, None, False
             return ST_OK, ("word", MEM_ECMP_MEMBER, slot, member, secded.encode(member, 16)), True
 
         # ACL words
@@ -429,11 +523,16 @@ class UaruModel:
                 return ST_BAD_COMMAND, None, False
             word = bits(payload, 607, 96)
             lane = bits(payload, 2, 0)
+            if not self._rule_pointers_valid(bits(payload, 24, 24), word):
+                return ST_BAD_COMMAND, None, False
             return ST_OK, ("word", MEM_ACL_LANE0 + lane, row, word, secded.encode(word, 512)), True
         if cmd.opcode == OP_ACL_ROOT:
             table = bits(payload, 5, 0)
             version = bits(payload, 8, 8)
             root = bits(payload, 186, 96)
+            action = AclRoot.decode(root).default_action
+            if bits(root, 90, 90) and action.redirect and not self.valid_route_result(action.target):
+                return ST_BAD_COMMAND, None, False
             rules = tuple(getattr(cmd, "rules", ()) or ())
             return ST_OK, ("acl_root", table, version, root, secded.encode(root, 91), rules), True
         if cmd.opcode == OP_ACL_SWITCH:
@@ -487,6 +586,60 @@ class UaruModel:
             return ST_OK, None, False
         return ST_BAD_COMMAND, None, False
 
+    # POINTERS BEYOND A TABLE
+    def valid_route_result(self, result):
+        """Kind 0 with an index below the next-hop depth, or kind 1 below the group depth."""
+        kind, index = result >> 16, result & 0xFFFF
+        if kind == KIND_NEXT_HOP:
+            return index < self.depth(MEM_NEXT_HOP)
+        if kind == KIND_ECMP:
+            return index < self.depth(MEM_ECMP_GROUP)
+        return False
+
+    def _rule_pointers_valid(self, family, word):
+        """ACL_RULE check of the valid rules of a lane word: a redirect target that is a
+        valid route result, and a counted rule id below the rule counters."""
+        halves = (word & ((1 << 256) - 1), word >> 256) if family == FAMILY_IPV4 else (word & ((1 << 452) - 1),)
+        for half in halves:
+            rule = AclRule.decode(family, half)
+            if not rule.valid:
+                continue
+            if rule.action.redirect and not self.valid_route_result(rule.action.target):
+                return False
+            if rule.action.count and rule.rule_id >= self.depth(MEM_RULE_COUNTER):
+                return False
+        return True
+
+    def _decide_long_prefix(self, opcode, vrf, length, top, result):
+        """A long-prefix route command reads the golden copy of the entries in use, in
+        index order, and stops at the first that holds the route. A raw write of the
+        compare array is not seen here, and a raw write of the golden copy is."""
+        state = self.head
+        found = None
+        for index in sorted(state.lp_entries):
+            data, check = state.lp_word(MEM_LP_GOLDEN, index)
+            value, _, _, bad = secded.decode(data, check, mem_data_bits(MEM_LP_GOLDEN))
+            if bad:
+                return ST_ECC_ERROR, None, False
+            entry = unpack_lp_entry(value)
+            if not entry["valid"] or (entry["vrf"], entry["length"]) != (vrf, length):
+                continue
+            if prefix_top(FAMILY_IPV6, length, entry["prefix"]) == top:
+                found = index
+                break
+        if opcode == OP_ROUTE_ADD:
+            if found is not None:
+                return ST_EXISTS, None, False
+            if len(state.lp_entries) >= SIZES[self.size]["long_prefix"]:
+                return ST_TABLE_FULL, None, False
+            index = min(set(range(SIZES[self.size]["long_prefix"])) - set(state.lp_entries))
+            return ST_OK, ("lp_entry", index, (vrf, length, top, result)), True
+        if found is None:
+            return ST_NOT_FOUND, None, False
+        if opcode == OP_ROUTE_DEL:
+            return ST_OK, ("lp_entry", found, None), True
+        return ST_OK, ("lp_entry", found, (vrf, length, top, result)), True
+
     def complete(self, cmd, cpl):
         """Check the completion cpl of cmd and move the model on.
 
@@ -517,7 +670,7 @@ class UaruModel:
             if cpl.status == ST_OUT_OF_MEMORY and self.allow_out_of_memory:
                 accepted, operation, writes = True, None, False
             elif cpl.status == ST_TABLE_FULL and self.allow_table_full and operation is not None:
-                if route_kind_of_length(operation[2], operation[3]) == "host":
+                if operation[0] == "add" and route_kind_of_length(operation[2], operation[3]) == "host":
                     accepted, operation, writes = True, None, False
         if not accepted and status == ST_OK and is_route:
             if cpl.status == ST_ECC_ERROR and self.allow_ecc_error:
@@ -602,6 +755,9 @@ class UaruModel:
         mem = bits(cmd.payload, 5, 0)
         addr = bits(cmd.payload, 31, 8)
         if mem != MEM_LP_ARRAY or (mem, addr) not in self.head.words:
+            return None
+        data, check = self.head.words[(mem, addr)]
+        if not secded.decode(data, check, mem_data_bits(mem))[1]:
             return None
         _, syndrome, _, _ = cpl.mem_read_fields()
         if syndrome:
@@ -788,15 +944,23 @@ class UaruModel:
         rule = acl_search(state.acl_rules.get((table, version), ()), key, bits(profile, 31, 24))
         if rule is None:
             return root.default_action, None
+        if rule.action.count and rule.rule_id >= self.depth(MEM_RULE_COUNTER):
+            return "error"
         return rule.action, rule
 
     def _acl_walk_error(self, state, key, family, node, port_class):
         """Whether the key's walk below the root reads an uncorrectable node or rule-lane
-        word. The walk follows the node words that ACL_NODE wrote, as the specification
-        describes it. Only the lanes that hold a slot of the leaf are read."""
+        word, or meets a child block or leaf row beyond its table. The walk follows the
+        node words that ACL_NODE and MEM_WRITE wrote, as the specification describes it.
+        Only the lanes that hold a slot of the leaf are read."""
         level = 1
         while True:
             kind = node & 3
+            if kind == 1 and level < 9:
+                widths = [(node >> (2 + 14 * number)) & 0xF for number in range(3)]
+                child_mem = MEM_ACL_L2 + level - 1
+                if sum(widths) > 8 or ((node >> 44) & 0xFFF) + (1 << sum(widths)) > self.depth(child_mem):
+                    return True
             if kind == 1:
                 index = 0
                 for number in range(3):
@@ -810,19 +974,19 @@ class UaruModel:
                     return False
                 mem = MEM_ACL_L2 + level - 2
                 addr = ((node >> 44) & 0xFFF) + index
-                if addr >= self.depth(mem):
-                    return False
                 node, bad = self._read_word(state, mem, addr)
                 if bad:
                     return True
             elif kind == 2:
                 row = (node >> 2) & 0x7FF
                 mask = (node >> 13) & 0xFFFF
+                if row >= self.depth(MEM_ACL_LANE0):
+                    return True
                 # IPv6 mask bits 15:8 name no lane
                 lanes = {slot_lane(family, slot)[0] for slot in range(16) if (mask >> slot) & 1} & set(range(8))
                 for lane in sorted(lanes):
                     mem = MEM_ACL_LANE0 + lane
-                    if row >= self.depth(mem) or (mem, row) not in state.words:
+                    if (mem, row) not in state.words:
                         continue
                     if self._read_word(state, mem, row)[1]:
                         return True
@@ -881,23 +1045,26 @@ class UaruModel:
         else:
             vrf = bits(profile, 7, 0) if bits(profile, 8, 8) else key.vrf & 0xFF
             family = key.family & 1
-            match = state.longest_match(vrf, family, key.lookup_addr())
+            match = self._route_match(state, vrf, family, key.lookup_addr())
             if match is None:
                 result.status = RES_NO_ROUTE
                 return Expectation(result, note="no route" + acl_note)
-            length, route = match
-            source = ROUTE_SOURCE[route_kind_of_length(family, length)]
+            length, route, source = match
             note = f"/{length}"
 
         # Group, member and next hop
         kind = route >> 16
         index = route & 0xFFFF
+        if not self.valid_route_result(route):
+            return self._lookup_error(result, f"route result {route:#x} beyond its table")
         if kind == KIND_ECMP:
             group, bad = self._read_word(state, MEM_ECMP_GROUP, index)
             if bad:
                 return self._lookup_error(result, "group word")
             slot_base = bits(group, 15, 0)
             slot_count = bits(group, 28, 16)
+            if slot_count and slot_base + slot_count > self.depth(MEM_ECMP_MEMBER):
+                return self._lookup_error(result, f"group {index} beyond the member slots")
             if slot_count == 0:
                 result.status = RES_NO_ROUTE
                 result.source = source
@@ -908,12 +1075,12 @@ class UaruModel:
             if bad:
                 return self._lookup_error(result, "member word")
             next_hop = member & 0xFFFF
+            if next_hop >= self.depth(MEM_NEXT_HOP):
+                return self._lookup_error(result, f"member slot {slot} beyond the next hops")
             note = f"group {index} slot {slot} via {note}"
-        elif kind == KIND_NEXT_HOP:
+        else:
             next_hop = index
             note = f"next hop via {note}"
-        else:
-            raise ModelError(f"route result kind {kind} in the table")
         entry, bad = self._read_word(state, MEM_NEXT_HOP, next_hop)
         if bad:
             return self._lookup_error(result, "next-hop word")
@@ -926,6 +1093,37 @@ class UaruModel:
         result.drop = bits(entry, 24, 24)
         result.punt = bits(entry, 25, 25)
         return Expectation(result, note=note + acl_note)
+
+    def _route_match(self, state, vrf, family, addr):
+        """(length, route result, source) of the key's route, or None. Host slots and
+        compare entries written by MEM_WRITE take part as the block holds them."""
+        sizes = SIZES[self.size]
+        if self.built(UNIT_HOST):
+            planted = state.raw_host(vrf, family, addr, sizes["host_buckets"])
+            if planted is not None:
+                return ADDR_BITS[family], planted[2], SRC_HOST
+        if family == FAMILY_IPV6 and self.built(UNIT_LONG_PREFIX) and state.raw_long_prefix():
+            host = state.route_get(vrf, family, ADDR_BITS[family], addr)
+            if host is not None:
+                return ADDR_BITS[family], host, SRC_HOST
+            best = state.long_prefix_compare(vrf, addr & ((1 << 128) - 1), sizes["long_prefix"])
+            if best is not None:
+                return best[0], best[1], SRC_LONG_PREFIX
+
+            # Trie and /0 routes only, because the compare above stands for the table
+            table = state.routes.get((vrf, family), {})
+            for length in sorted(state.lengths.get((vrf, family), {}), reverse=True):
+                if length > 64:
+                    continue
+                route = table.get((length, prefix_top(family, length, addr)))
+                if route is not None:
+                    return length, route, ROUTE_SOURCE[route_kind_of_length(family, length)]
+            return None
+        match = state.longest_match(vrf, family, addr)
+        if match is None:
+            return None
+        length, route = match
+        return length, route, ROUTE_SOURCE[route_kind_of_length(family, length)]
 
     @staticmethod
     def _lookup_error(result, where=""):
