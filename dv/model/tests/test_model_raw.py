@@ -154,3 +154,17 @@ def test_acl_pointers_beyond_give_lookup_error():
     run(model, mem_write(MEM_ACL_LANE0, 3, rule.encode()), commit_point=11)
     run(model, acl_root(2, 0, AclRoot(node=acl_leaf(3, 1)).encode(), rules=(rule,)), commit_point=11)
     assert outcome(model, key, 11) == (RES_FORWARD, 2, 2)
+
+
+def test_host_slot_written_back_over_a_placed_route():
+    model = full_model()
+    host = ip4("10.1.7.9")
+    run(model, route_add(0, FAMILY_IPV4, 32, host, index=3), commit_point=1)
+    way0 = host_buckets(0, FAMILY_IPV4, host, BUCKETS)[0]
+    run(model, mem_write(MEM_HOST_SLOT0, way0, host_slot(FAMILY_IPV4, 0, host, 3)), commit_point=2)
+    assert outcome(model, Key(dst_addr=host), 2) == (RES_FORWARD, SRC_HOST, 3)
+    run(model, route_mod(0, FAMILY_IPV4, 32, host, index=4), commit_point=3)
+    assert outcome(model, Key(dst_addr=host), 3) == (RES_FORWARD, SRC_HOST, 4)
+    run(model, route_del(0, FAMILY_IPV4, 32, host), commit_point=4)
+    assert outcome(model, Key(dst_addr=host), 4)[1] != SRC_HOST
+    assert model.head.route_counts["host"] == 0

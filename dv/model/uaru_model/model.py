@@ -308,10 +308,18 @@ class TableState:
         elif kind == "lp_entry":
             self._lp_entry(*operation[1:])
         elif kind == "host_slot":
-            _, mem, bucket, data, count_change = operation
+            # A route command on a slot that MEM_WRITE wrote, perhaps over a route that a
+            # command had placed there
+            _, mem, bucket, data, route, result = operation
             self.words[(mem, bucket)] = (data, secded.encode(data, mem_data_bits(mem)))
-            self.route_counts["host"] = self.route_counts.get("host", 0) + count_change
             self._track_fault(mem, bucket)
+            placed = self.route_get(route[0], route[1], route[2], prefix_from_top(route[1], route[2], route[3]))
+            if result is None and placed is not None:
+                self.route_remove(*route)
+            elif result is None:
+                self.route_counts["host"] = self.route_counts.get("host", 0) - 1
+            elif placed is not None:
+                self.route_modify(*route, result)
         elif kind == "acl_root":
             _, table, version, root, check, rules = operation
             self.words[(MEM_ACL_ROOT, 2 * table + version)] = (root, check)
@@ -468,9 +476,11 @@ class UaruModel:
                     mem, bucket, _ = planted
                     if cmd.opcode == OP_ROUTE_ADD:
                         return ST_EXISTS, None, False
+                    route = (vrf, family, length, top)
                     if cmd.opcode == OP_ROUTE_DEL:
-                        return ST_OK, ("host_slot", mem, bucket, 0, -1), True
-                    return ST_OK, ("host_slot", mem, bucket, host_slot(family, vrf, prefix, result), 0), True
+                        return ST_OK, ("host_slot", mem, bucket, 0, route, None), True
+                    data = host_slot(family, vrf, prefix, result)
+                    return ST_OK, ("host_slot", mem, bucket, data, route, result), True
             present = self.head.route_get(vrf, family, length, prefix) is not None
             if cmd.opcode == OP_ROUTE_ADD:
                 if present:
