@@ -1,6 +1,6 @@
 from test_model_units import full_model, ip4, run
 
-from uaru_model import Key, ecmp_group, ecmp_member, mem_write, route_add, route_del, route_mod
+from uaru_model import Key, ecmp_group, ecmp_member, mem_write, route_add, route_del, route_mod, secded
 from uaru_model.acl import AclAction, AclRoot, AclRule, acl_internal, acl_leaf, F_DST_ADDR
 from uaru_model.consts import (
     FAMILY_IPV4,
@@ -168,3 +168,14 @@ def test_host_slot_written_back_over_a_placed_route():
     run(model, route_del(0, FAMILY_IPV4, 32, host), commit_point=4)
     assert outcome(model, Key(dst_addr=host), 4)[1] != SRC_HOST
     assert model.head.route_counts["host"] == 0
+
+
+def test_broken_compare_entry_stands_for_its_golden_word():
+    model = full_model()
+    run(model, route_add(0, FAMILY_IPV6, 80, PREFIX, index=3))
+    other = PREFIX | (0x55 << 24)
+    run(model, mem_write(MEM_LP_ARRAY, 1, lp_entry(0, 104, other, 4)), commit_point=2)
+    word = lp_entry(0, 80, PREFIX, 3)
+    run(model, mem_write(MEM_LP_ARRAY, 0, word, check=secded.encode(word, 163) ^ 3, encode=False), commit_point=3)
+    found = sorted((e.result.status, e.result.next_hop) for e in model.candidates(v6(PREFIX | 1), 3))
+    assert found == [(RES_FORWARD, 3), (RES_LOOKUP_ERROR, 0)]

@@ -155,6 +155,7 @@ class TableState:
         self.bad_host = set()  # (mem, bucket) of host slots holding an uncorrectable word
         self.bad_long_prefix = set()  # compare-array entries holding an uncorrectable word
         self.lp_entries = {}  # long-prefix entry in use: (vrf, length, top, route result)
+        self.raw_written = set()  # "host" and "long_prefix" once a raw word was written there
 
     def route_get(self, vrf, family, length, prefix):
         return self.routes.get((vrf, family), {}).get((length, prefix_top(family, length, prefix)))
@@ -242,13 +243,13 @@ class TableState:
         return data, secded.encode(data, mem_data_bits(mem))
 
     def raw_long_prefix(self):
-        return any(mem == MEM_LP_ARRAY for mem, _ in self.words)
+        return "long_prefix" in self.raw_written
 
     def raw_host(self, vrf, family, addr, buckets):
         """(memory id, bucket, route result) of the first slot of the route's buckets that
         holds the route in a word written by MEM_WRITE or by a command on such a word, or
         None."""
-        if not any(mem in HOST_MEMS for mem, _ in self.words):
+        if "host" not in self.raw_written:
             return None
         width = ADDR_BITS[family]
         addr &= (1 << width) - 1
@@ -267,11 +268,15 @@ class TableState:
 
     def long_prefix_compare(self, vrf, addr, entries):
         """(length, route result, entry) of the compare array's longest match for an IPv6
-        address, or None. Uncorrectable entries are left to the error checks."""
+        address, or None. An uncorrectable entry stands for its reload from the golden copy,
+        and the error checks add LOOKUP_ERROR as the outcome before the reload."""
         best = None
         for index in range(entries):
             data, check = self.lp_word(MEM_LP_ARRAY, index)
             value, _, _, bad = secded.decode(data, check, mem_data_bits(MEM_LP_ARRAY))
+            if bad:
+                data, check = self.lp_word(MEM_LP_GOLDEN, index)
+                value, _, _, bad = secded.decode(data, check, mem_data_bits(MEM_LP_GOLDEN))
             if bad or not lp_match(value, vrf, addr):
                 continue
             entry = unpack_lp_entry(value)
@@ -291,6 +296,10 @@ class TableState:
             _, mem, addr, data, check = operation
             self.words[(mem, addr)] = (data, check)
             self._track_fault(mem, addr)
+            if mem in HOST_MEMS:
+                self.raw_written.add("host")
+            elif mem == MEM_LP_ARRAY:
+                self.raw_written.add("long_prefix")
         elif kind == "flip":
             _, mem, addr, data_flips, check_flips = operation
             data, check = self.word(mem, addr)
