@@ -194,6 +194,26 @@ Tests
    * - ``test_top_hostlp::test_hostlp[...]``
      - small
      - Host and long-prefix lookups planted with MEM_WRITE, and a long-prefix repair under traffic
+   * - ``test_top_raw::test_raw[...]``
+     - small
+     - MEM_WRITE into the tables that an engine manages, one case per outcome of the interface
+       specification. Raw accesses at and above the depth of every memory id, and at addresses that
+       a decoder dropping high bits would fold onto a word, complete BAD_COMMAND and leave those
+       words unchanged. Host slots and long-prefix compare entries written raw are matched by keys.
+       Route commands act on planted host slots and on planted golden words of entries in use, and
+       ignore compare entries and golden words of unused entries, which the next insert overwrites.
+       ``HOST_ROUTES`` and ``LONG_PREFIX_ROUTES`` count commands only. Keys count on from a written
+       counter word. Every free word of trie levels 2 to 6 and of the route results is filled with
+       junk, some of it uncorrectable, before routes are inserted, and ``ALLOC_FREE`` ignores the
+       writes. An ACL tree written wholly by MEM_WRITE classifies as ACL_RULE and ACL_NODE would.
+       Commands that carry an index beyond its table complete BAD_COMMAND, and route results, groups,
+       member slots, trie root words, ACL nodes, leaves and counted rules written with a pointer
+       beyond their table give LOOKUP_ERROR with no error event, even where the word they would fold
+       onto is uncorrectable
+   * - ``test_top_raw::test_raw_range_host_full``
+     - full
+     - The range case on the host slot banks, whose 12,288 buckets are the one depth of the full-size
+       build that is not a power of two
    * - ``test_top_counters::test_counter_inject_window``
      - small
      - DR-12 in the forwarding window. A rule counter and a next-hop counter each take four one-bit and
