@@ -127,6 +127,12 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 - `test_top_hostlp::test_hostlp[test_hostlp_repair]` fails and is marked as an expected failure: its
   own model subclass and the reference model disagree on when a repaired long-prefix entry matches
   again. The repair itself is checked by `test_unit_fault[long_prefix_errors]` and `dv/unit/hostlp`.
+- `test_top_raw::test_raw` cases `raw_commands_beyond`, `raw_route_pointers_beyond`,
+  `raw_acl_pointers_beyond` and `raw_trie_pointers_beyond` fail on this RTL and are marked as
+  expected failures. A command that carries an index beyond its table completes OK (the first case
+  is a ROUTE_ADD to next hop 1,024 in the small build), and keys follow a group, an ACL child block
+  or a /0 route planted beyond its table instead of giving LOOKUP_ERROR, as the interface
+  specification requires in Pointers beyond a table.
 - A long-prefix entry that turns uncorrectable between the golden-copy write and the array write of a
   route command is repaired from the new golden word, so its keys can see the change a few bubbles
   before the commit point. The repair handles one entry at a time, and each key reports only the
