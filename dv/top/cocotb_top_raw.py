@@ -220,7 +220,8 @@ async def raw_range_host_full(dut):
 @cocotb.test()
 async def raw_lp_array_unused(dut):
     """A compare entry written by MEM_WRITE in an unused entry is matched by keys, but the
-    route commands do not see it, and the next insert takes the entry and overwrites it."""
+    route commands do not see it, and the next insert takes the entry and overwrites it. Over
+    an entry in use, the commands act on the golden route and replace the planted word."""
     env, loader = await setup(dut, seed=5201)
     rng = env.rng
     await default_routes(loader)
@@ -249,6 +250,19 @@ async def raw_lp_array_unused(dut):
     records = await send_and_check(env, keys)
     assert seen(records, SRC_LONG_PREFIX, 4) == 0, "the overwritten planted entry still matched"
     assert seen(records, SRC_LONG_PREFIX, 6) == 40 and seen(records, SRC_LONG_PREFIX, 5) == 40
+
+    # Over an entry in use, keys see the planted word until a command on the golden route writes it
+    prefix_g = lp_prefix(rng, 88)
+    await expect_status(env, mem_write(MEM_LP_ARRAY, 0, lp_entry(vrf, 88, prefix_g, result_word(10))), ST_OK)
+    keys = [key_at(rng, FAMILY_IPV6, vrf, prefix, length) for prefix, length in ((prefix_a, 80), (prefix_g, 88)) for _ in range(40)]
+    records = await send_and_check(env, keys)
+    assert seen(records, SRC_LONG_PREFIX, 10) == 40 and seen(records, SRC_LONG_PREFIX, 3) == 0
+    await expect_status(env, route_add(vrf, FAMILY_IPV6, 88, prefix_g, index=10), ST_OK)
+    await expect_status(env, route_mod(vrf, FAMILY_IPV6, 80, prefix_a, index=11), ST_OK)
+    await expect_word(env, MEM_LP_ARRAY, 0, lp_entry(vrf, 80, prefix_a, result_word(11)), "ROUTE_MOD over a planted entry")
+    records = await send_and_check(env, keys)
+    assert seen(records, SRC_LONG_PREFIX, 11) == 40 and seen(records, SRC_LONG_PREFIX, 10) == 40
+    assert await env.csr_read(CSR_LONG_PREFIX_ROUTES) == 4
     await env.check_counters()
     env.finish()
 

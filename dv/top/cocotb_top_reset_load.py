@@ -76,7 +76,7 @@ def table_set(rng):
     groups = {0: [], 1: [20, 21, 21, 22], 2: [23, 24], 3: [25, 26, 27, 28, 29, 30]}
     slot_bases = {0: 0, 1: 0, 2: 4, 3: 6}
     rules4 = random_rules(rng, V4, 16, 1, range(1, NEXT_HOPS + 1), [1, 2])
-    rules6 = random_rules(rng, V6, 6, 301, range(1, NEXT_HOPS + 1))
+    rules6 = random_rules(rng, V6, 6, 201, range(1, NEXT_HOPS + 1))
     return routes, groups, slot_bases, rules4, rules6
 
 

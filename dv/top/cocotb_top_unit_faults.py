@@ -383,7 +383,7 @@ async def acl_errors(dut):
     await loader.routes([Route(0, V4, 0, 0, KIND_NEXT_HOP, 1), Route(0, V6, 0, 0, KIND_NEXT_HOP, 2)])
     hops = range(1, NEXT_HOPS + 1)
     rules4 = random_rules(rng, V4, 48, 1, hops)
-    rules6 = random_rules(rng, V6, 24, 501, hops)
+    rules6 = random_rules(rng, V6, 24, 201, hops)
     builder = AclTreeBuilder(AclSpace(env.size), rng)
     tree4 = builder.build(1, 0, V4, rules4, AclAction(qos=1))
     tree6 = builder.build(2, 0, V6, rules6, AclAction(qos=2))
@@ -795,7 +795,7 @@ async def reset_with_units(dut):
     trie = [Route(0, V4, 16, ipv4(10, 3, 0, 0), KIND_NEXT_HOP, 1), Route(0, V6, 48, base, KIND_NEXT_HOP, 2)]
     await loader.routes(trie + hosts + longs)
     rules4 = random_rules(rng, V4, 30, 1, range(1, NEXT_HOPS + 1))
-    rules6 = random_rules(rng, V6, 12, 301, range(1, NEXT_HOPS + 1))
+    rules6 = random_rules(rng, V6, 12, 201, range(1, NEXT_HOPS + 1))
     builder = AclTreeBuilder(AclSpace(env.size), rng)
     tree4 = builder.build(1, 0, V4, rules4, AclAction(qos=1, count=1))
     tree6 = builder.build(2, 0, V6, rules6, AclAction(qos=2))
