@@ -45,6 +45,7 @@ from uaru_model.consts import (
     MEM_NEXT_HOP,
     MEM_NH_COUNTER,
     MEM_ROUTE_RESULT,
+    MEM_RULE_COUNTER,
     NUM_MEMS,
     RES_FORWARD,
     RES_LOOKUP_ERROR,
@@ -189,6 +190,8 @@ async def range_check(env, mems):
             await expect_status(env, mem_read(mem, address), ST_BAD_COMMAND)
             await expect_status(env, mem_inject(mem, address, 0, 1), ST_BAD_COMMAND)
             refused += 3
+            if mem in (MEM_RULE_COUNTER, MEM_NH_COUNTER):
+                await expect_status(env, counter_read(mem, address, clear=True), ST_BAD_COMMAND)
         for address in inside:
             await expect_word(env, mem, address, planted[address], "after refused accesses out of range")
         env.log.info("memory %d depth %d: %d addresses refused, %d words kept", mem, depth, len(outside), len(inside))
