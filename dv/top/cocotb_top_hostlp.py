@@ -7,7 +7,7 @@ import cocotb
 from builder import KeyMaker, Route, TableLoader, random_next_hop, random_prefix
 from env import UaruEnv, ready_random
 from review_support import errlog_head, read_word, write_word
-from uaru_model import Key, UaruModel, ecmp_group, ecmp_member, mem_write, secded
+from uaru_model import Key, ecmp_group, ecmp_member, mem_write, secded
 from uaru_model.consts import (
     CSR_ECC_UNCORRECTABLE,
     FAMILY_IPV4,
@@ -23,7 +23,6 @@ from uaru_model.hostlp import (
     MEM_LP_GOLDEN,
     SIZES,
     host_buckets,
-    host_lookup,
     host_slot,
     host_slot_mem,
     lp_entry,
@@ -36,30 +35,10 @@ NEXT_HOPS = 64
 VRFS = (0, 4)
 
 
-class HostLpModel(UaruModel):
-    """UaruModel that also finds host routes in slot words planted by MEM_WRITE. The
-    reference model places no host route itself, because the cuckoo search decides the
-    slot, so a planted word is the only way it learns one."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.buckets = SIZES[self.size]["host_buckets"]
-        self.entries = SIZES[self.size]["long_prefix"]
-
-    def _host_route(self, state, vrf, family, addr):
-        route = super()._host_route(state, vrf, family, addr)
-        if route is None:
-            _, hit, planted = host_lookup(state.word, family, vrf, addr, self.buckets)
-            route = planted if hit else None
-        return route
-
-
 async def setup(dut, seed):
     env = UaruEnv(dut, seed=seed)
     await env.start()
-    model = HostLpModel(env.size, **env.model_options)
-    env.model = model
-    env.sb.model = model
+    model = env.model
     loader = TableLoader(env)
     await loader.next_hops({index: random_next_hop(env.rng) for index in range(1, NEXT_HOPS + 1)})
     return env, loader, model
@@ -95,7 +74,7 @@ async def plant_tables(env, model, loader, hosts, lp_count):
         family = rng.choice((FAMILY_IPV4, FAMILY_IPV6))
         vrf = rng.choice(VRFS)
         addr = rng.getrandbits(32 if family == FAMILY_IPV4 else 128)
-        buckets = host_buckets(family, vrf, addr, model.buckets)
+        buckets = host_buckets(family, vrf, addr, SIZES[model.size]["host_buckets"])
         places = [(host_slot_mem(way, slot), buckets[way]) for way in range(2) for slot in range(4)]
         free = [place for place in places if place not in taken]
         if not free:
@@ -179,7 +158,7 @@ async def hostlp_lookups(dut):
     env, loader, model = await setup(dut, seed=4711)
     trie_keys = await trie_table(env, loader)
     await loader.run(_ecmp(0) + _ecmp(1))
-    host_routes, entries = await plant_tables(env, model, loader, 120, model.entries)
+    host_routes, entries = await plant_tables(env, model, loader, 120, SIZES[model.size]["long_prefix"])
     make_key = HostLpKeys(env.rng, host_routes, entries, trie_keys)
     env.set_result_backpressure(ready_random(env.rng, 0.8))
     env.send_keys([make_key() for _ in range(3000)])
@@ -215,7 +194,7 @@ async def test_hostlp_repair(dut):
     error is counted and logged with the entry, and MEM_READ then finds a clean word."""
     env, loader, model = await setup(dut, seed=1789)
     trie_keys = await trie_table(env, loader)
-    host_routes, entries = await plant_tables(env, model, loader, 40, model.entries)
+    host_routes, entries = await plant_tables(env, model, loader, 40, SIZES[model.size]["long_prefix"])
     index = 3
     vrf, length, prefix = entries[index]
     word = (await read_word(env, MEM_LP_ARRAY, index)).data

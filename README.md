@@ -134,6 +134,12 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   check, and neither the gate-level test nor the reset check from X has been run on the current
   netlist. The small `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last
   check.
+- `test_top_raw::test_raw` cases `raw_commands_beyond`, `raw_route_pointers_beyond`,
+  `raw_acl_pointers_beyond` and `raw_trie_pointers_beyond` fail on this RTL and are marked as
+  expected failures. A command that carries an index beyond its table completes OK (the first case
+  is a ROUTE_ADD to next hop 1,024 in the small build), and keys follow a group, an ACL child block
+  or a /0 route planted beyond its table instead of giving LOOKUP_ERROR, as the interface
+  specification requires in Pointers beyond a table.
 - An entry planted in the long-prefix array with MEM_WRITE is not in the engine's free-entry bitmap,
   so a later insert may take its index. A leaf row beyond the rule rows, planted with MEM_WRITE,
   aliases a row in range.
