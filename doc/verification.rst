@@ -92,13 +92,16 @@ planted word is in place by commit point.
 
 The long-prefix table is kept entry by entry. A route command places its route in the lowest free
 entry, as the specification does, and every IPv6 key is compared with the compare-array words of its
-key-order state, so entries planted with MEM_WRITE or MEM_INJECT take part too. The block repairs a
-broken entry at a bubble that no command reports. We therefore accept the repaired table from the
-second key that meets the error on, and the first result that shows the repair fixes it for every
-later key. A clean MEM_READ of the entry fixes it at the read's commit point. The repair takes the
-golden word of the key-order state, so a repair never shows a route command ahead of its commit
-point. Every key compared while an entry holds an error is kept as a long-prefix event, and a test
-checks ECC_UNCORRECTABLE and the error log against the fewest and most events that the results allow.
+key-order state, so entries planted with MEM_WRITE or MEM_INJECT take part too. Route commands look
+for their route in the golden words of the entries in use, in index order, so a golden word planted
+with MEM_WRITE is what they find, and an uncorrectable one read before the route is found gives
+ECC_ERROR without any allowance. The block repairs a broken entry at a bubble that no command
+reports. We therefore accept the repaired table from the second key that meets the error on, and the
+first result that shows the repair fixes it for every later key. A clean MEM_READ of the entry fixes
+it at the read's commit point. The repair takes the golden word of the key-order state, so a repair
+never shows a route command ahead of its commit point. Every key compared while an entry holds an
+error is kept as a long-prefix event, and a test checks ECC_UNCORRECTABLE and the error log against
+the fewest and most events that the results allow.
 
 The model has its own pure Python tests of hand-worked cases (prefix matching, flow hash, ECMP slot
 selection, SECDED, command encoding and statuses) in ``dv/model/tests``.
@@ -211,6 +214,26 @@ Tests
        word across the repair's read and write. Error counts and log entries of keys compared with
        broken entries, host-route and IPv4 keys among them, and a corrected entry below an
        uncorrectable one
+   * - ``test_top_raw::test_raw[...]``
+     - small
+     - MEM_WRITE into the tables that an engine manages, one case per outcome of the interface
+       specification. Raw accesses at and above the depth of every memory id, and at addresses that
+       a decoder dropping high bits would fold onto a word, complete BAD_COMMAND and leave those
+       words unchanged. Host slots and long-prefix compare entries written raw are matched by keys.
+       Route commands act on planted host slots and on planted golden words of entries in use, and
+       ignore compare entries and golden words of unused entries, which the next insert overwrites.
+       ``HOST_ROUTES`` and ``LONG_PREFIX_ROUTES`` count commands only. Keys count on from a written
+       counter word. Every free word of trie levels 2 to 6 and of the route results is filled with
+       junk, some of it uncorrectable, before routes are inserted, and ``ALLOC_FREE`` ignores the
+       writes. An ACL tree written wholly by MEM_WRITE classifies as ACL_RULE and ACL_NODE would.
+       Commands that carry an index beyond its table complete BAD_COMMAND, and route results, groups,
+       member slots, trie root words, ACL nodes, leaves and counted rules written with a pointer
+       beyond their table give LOOKUP_ERROR with no error event, even where the word they would fold
+       onto is uncorrectable
+   * - ``test_top_raw::test_raw_range_host_full``
+     - full
+     - The range case on the host slot banks, whose 12,288 buckets are the one depth of the full-size
+       build that is not a power of two
    * - ``test_top_counters::test_counter_inject_window``
      - small
      - DR-12 in the forwarding window. A rule counter and a next-hop counter each take four one-bit and
