@@ -288,10 +288,10 @@ Findings
      - Test gap
      - Both tests were written (``dv/unit/stats`` ``flip_then_increment`` and ``test_top_counters``).
        M40 still survives them, and the unbounded counter proof passes with it, because every access
-       that writes sets its own error pattern, so the changed default is never stored. Its waiver now
-       says it is equivalent.
-     - ``flip_then_increment``, ``test_top_counters``, and the counter forwarding proof of
-       ``make formal``.
+       that writes sets its own error pattern, so the changed default is never stored. ``M40.eqy``
+       proves the mutant equivalent, and the waiver is gone.
+     - ``flip_then_increment``, ``test_top_counters``, ``M40.eqy`` in ``make mutants``, and the
+       counter forwarding proof of ``make formal``.
    * - CR-06
      - The long-prefix repair cases (the unit case ``long_prefix_errors_repaired`` and the top-level
        ``test_hostlp_repair``) fail, one of them for an unknown cause.

@@ -157,8 +157,8 @@ with the project venv, so its Verilator build lands inside the copy. A mutant wh
 without it is reported as ``baseline failed``.
 
 A mutant is killed when its test fails after the simulation has started. A failed assertion and a
-testbench cycle watchdog count as kills. A build error, a missing line, the wall-clock limit (15
-minutes a test) and a pytest usage error never count as kills.
+testbench cycle watchdog count as kills. A build error, a missing line, the wall-clock limit (2,400 s a
+test in ``make mutants``) and a pytest usage error never count as kills.
 
 When a survivor has a proof file ``dv/mutants/eqy/<id>.eqy``, the run calls eqy on the unmutated
 RTL (``gold/``) and the mutated RTL (``gate/``). A proved equivalence is recorded as
@@ -177,6 +177,10 @@ state register that guards its reads unmatched, so both copies of them sit insid
 that reads them, and it proves those partitions with the ``abc pdr`` engine. Uninitialized gold
 registers are undefined until a reset, so PDR covers every state reachable from reset, with no
 depth bound. Every other register and net stays matched, which keeps each partition small.
+
+``M40.eqy`` follows the same pattern for a combinational default. Its ``[collect]`` section joins
+the bits of every net into one partition, which cuts the run from about 1,100 partitions of one
+bit to 130. Each partition starts its own sby run, so the count sets the time.
 
 Results
 -------
@@ -229,13 +233,15 @@ datapath) in their place, and M38 to M45 for the four new units (``hostlp``, ``a
   the equivalence, as described under Proofs of equivalence, in about five minutes with ``-j 2``
   under a load average near 70. The same proof fails when the gate instead leaves entry 0 out of
   the probe load, which a test would see, so it is not vacuous.
-- M40 (counter bank) drops the error pattern that a forwarded word carries. It survives the
-  statistics unit test. The top-level test ``test_top_counters`` was then written for it. It flips
-  counter words with MEM_INJECT and raw MEM_WRITE while keys hit the same index one to five clocks
-  behind, and reads flipped words with MEM_READ and COUNTER_READ with keys right behind the read.
-  M40 survives that test as well (run on a copy with the test's own pytest command), so the row
-  keeps the unit test and a waiver that says so. No sequence at the ports that shows the dropped
-  pattern has been found, and there is no proof of equivalence.
+- M40 (counter bank) sticks the default of ``next_edata_s57`` at zero. It survives the statistics
+  unit test and ``test_top_counters``, which flips counter words with MEM_INJECT and raw MEM_WRITE
+  and hits the same index one to five clocks behind. Only the two read accesses keep that default,
+  and a read never loads the result registers, because its ``writes`` flag is clear from the perform
+  stage on. Every access that writes sets the error pattern in its own case arm. ``M40.eqy`` proves
+  this with the operation registers and ``next_edata_s57`` unmatched, at 4 words of 4-bit counter
+  halves with ``abc pdr``. It takes about a minute of CPU time. The same proof fails when the gate
+  instead keeps the forwarded pattern on an increment, so it is not vacuous. The row had a waiver
+  before the proof, and has none now.
 - M41 (scrubber) first ran into the 15-minute wall-clock limit, because the scrubber unit test had no
   cycle watchdog. The test now stops after 200,000 cycles without progress, which is a kill.
 - M38 and M42 first ran while the host and long-prefix unit test failed on the unmutated RTL, and
@@ -260,6 +266,6 @@ their signal names (M18, M25, M39, M40, M43, M44) follow their lines. The first 
 met a stale fabric bench (M02, M09, M17, M34 ran against a failing baseline) and a 900 s limit
 (M39), and those rows were run again with the 2,400 s limit of ``make mutants``.
 
-The results of every row are in ``dv/mutants/mutants.csv``. M40 is the one waived row, and M36 is
-proved equivalent.
+The results of every row are in ``dv/mutants/mutants.csv``. No row is waived, and M36 and M40 are
+proved equivalent by eqy.
 

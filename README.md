@@ -142,10 +142,6 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   forwarding proof is unbounded at 2 counter words with 1-bit counter halves (a larger size timed
   out). The result-path order proof used 261 s of its 480 s limit on a loaded machine, so a slow CI
   machine could time it out.
-- Mutant M40 survives and carries the one waiver (see `doc/mutants.rst`). Neither the statistics
-  unit test nor `test_top_counters`, which flips counter words and hits or reads them within five
-  clocks, shows the dropped error pattern, and the unbounded counter proof passes with it, because
-  every access that writes sets its own error pattern. M36 is proved equivalent by eqy.
 - Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
   them.
 - The CI time has not been measured. In the one run of `.ci/run` on 8 cores the machine was shared
