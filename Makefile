@@ -9,29 +9,56 @@ WAIVERS    := rtl/lint/verilator_waivers.vlt
 export TMPDIR ?= /tmp
 
 # Parallel jobs: pytest workers, mutant copies run side by side
-JOBS        ?= $(shell nproc)
+NPROC       := $(shell nproc)
+JOBS        ?= $(NPROC)
 MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 # Wall-clock limit per mutant run in seconds. A run that hits it fails, so it is set for a machine
 # that also runs the suite, where one unit build can take several minutes.
 MUTANT_TIMEOUT ?= 2400
+# make ci drops the runs of each named test without a mutant, because the suite beside it runs
+# every one of those tests on the same sources and fails the CI run if one fails
+MUTANT_ARGS ?=
 PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 dv
 
 .PHONY: all ci lint elab test coverage mutants venv model formal synth pnr clean
 
 all: ci
 
+# CI
 # The suite runs once, on the coverage builds, and gives both the test verdict and the coverage.
-# Lint runs first and alone, because slang takes about 7 GB on the full design. Elab, proofs
-# and mutants then run beside the suite, and each target keeps its own log in build/logs.
+# Every target runs even when an earlier one fails, and each keeps its own log in build/logs.
+# On six cores or more the targets run side by side, and the suite and the mutants share the
+# cores that lint, elab and the proofs leave. On a smaller machine they run one after another,
+# lint beside elab, so the wall-clock limits of the proofs and the mutant runs never see more
+# jobs than cores, and slang (about 7 GB on the full design) never meets the suite's builds.
+CI_WIDE := $(shell test $(NPROC) -ge 6 && echo 1)
+ifeq ($(CI_WIDE),1)
 ci: venv
-	$(MAKE) --no-print-directory timed-lint
-	$(MAKE) --no-print-directory -j 4 timed-elab timed-coverage timed-formal timed-mutants
+	$(MAKE) --no-print-directory -k -j 5 timed-coverage timed-mutants timed-formal timed-checks \
+	  JOBS=$$(( $(NPROC) - 3 )) MUTANT_JOBS=2 MUTANT_ARGS=--no-baseline
+else
+ci: venv
+	status=0; \
+	$(MAKE) --no-print-directory timed-formal || status=1; \
+	$(MAKE) --no-print-directory -k -j 2 timed-lint timed-elab || status=1; \
+	$(MAKE) --no-print-directory timed-coverage || status=1; \
+	$(MAKE) --no-print-directory timed-mutants MUTANT_JOBS=$(NPROC) MUTANT_ARGS=--no-baseline || status=1; \
+	exit $$status
+endif
 
-# A target with its wall time, for the CI log
+# Elab and then lint, in one slot of the wide CI
+timed-checks:
+	status=0; \
+	$(MAKE) --no-print-directory timed-elab || status=1; \
+	$(MAKE) --no-print-directory timed-lint || status=1; \
+	exit $$status
+
+# A target with its wall time and the CPU time of every process it started, for the CI log
 timed-%:
-	@mkdir -p build/logs; started=$$(date +%s); \
-	$(MAKE) --no-print-directory $* 2>&1 | tee build/logs/$*.log; status=$${PIPESTATUS[0]}; \
-	echo "=== make $* took $$(( $$(date +%s) - started )) s, exit $$status"; exit $$status
+	@mkdir -p build/logs; \
+	TIMEFORMAT="=== make $* took %0R s wall, %0U s user and %0S s system CPU"; \
+	time { $(MAKE) --no-print-directory $* 2>&1 | tee build/logs/$*.log; status=$${PIPESTATUS[0]}; }; \
+	echo "=== make $* exit $$status"; exit $$status
 
 venv: build/venv/.done
 
@@ -69,7 +96,7 @@ coverage: venv
 # MUTANTS
 # Deliberate one-line faults, each applied to a copy under build/mutants.
 mutants: venv
-	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(MUTANT_ARGS)
 
 # MURPHI MODELS (outside CI, needs the rumur package)
 model:
