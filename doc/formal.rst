@@ -208,7 +208,7 @@ Runs
 Every task runs from the folder of its job in ``formal/`` with a work folder under
 ``build/formal``. ``make formal`` runs the tasks two at a time, longest first, and fails if any of
 them ends in anything but a pass, which includes a failed, undecided or timed-out proof. Each job
-sets its own time limit, 480 s for the result path and 300 s for the others. A task whose name
+sets its own time limit, 900 s for the result path and 300 s for the others. A task whose name
 ends in a number is bounded at that depth, and every other prove task is unbounded.
 
 The times below are from one ``time make formal`` run on the current RTL, on a shared 8-core
@@ -349,11 +349,15 @@ Limits
   depth is not claimed.
 - The memories never see an active init bus. A memory does not perform the head while init is
   active, so the progress bound holds only once init is done.
-- The result path job is the slowest. Its ``order`` task took 261 s of its 480 s limit on the
-  loaded machine (118 s of CPU), so a machine that gives it less than a quarter of a core may time
-  it out, which fails the run. That happened once while the machine was swapping, and the same
-  task passed in 197 s when rerun. In that run the ordering prove task also ran out of its 300 s
-  after its induction step had passed.
+- The result path job is the slowest. Its ``order`` task needs 50 to 120 s of CPU time, but the
+  limit counts wall-clock time, so a loaded machine can time it out, which fails the run. It took
+  261 s of its former 480 s limit in the run above. In a later ``make formal`` under a load average
+  near 50 it timed out at 480 s after it had got only a small share of a core, while ``latency``
+  passed in 432 s. Alone on the same machine it passed in 78 s (51 s of CPU). The limit is now
+  900 s. The proof is the same, with the same engine and depth. Yices and Boolector both ran out
+  of 480 s on it under the same load, and ``abc pdr`` had not converged after 150 s, so Bitwuzla
+  stays. ``make ci`` on fewer than six cores runs the proofs before everything else, so they get
+  the cores to themselves.
 - The result path harness replaces the lookup units with a delay line, so it proves the credit rule
   and the FIFO, not the stage timing of the lookup units. The top-level checker
   (``uaru_result_path_sva``) checks the same latency on the real pipeline in simulation.

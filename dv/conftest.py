@@ -93,9 +93,27 @@ def source_paths(arguments):
     return paths
 
 
+# MODEL COMPILE
+# The C++ compile takes most of the CPU time of a test. Every model is compiled at -O1 instead of
+# the default -Os, which cuts that time by about a quarter and leaves the simulations as fast. At
+# -O0 the compile is faster still, but a top-level simulation runs about five times slower.
+MAKE_ARGS = ["OPT_FAST=-O1"]
+_original_build_command = cocotb_runner.Verilator._build_command
+
+
+def build_command(self):
+    commands = _original_build_command(self)
+    commands[-1] = list(commands[-1]) + MAKE_ARGS
+    return commands
+
+
+cocotb_runner.Verilator._build_command = build_command
+
+
 def build_stamp(arguments):
     """Hash of every input of a build: arguments, tool versions and source contents."""
     digest = hashlib.sha256()
+    digest.update(repr(MAKE_ARGS).encode())
     settings = {name: value for name, value in arguments.items()
                 if name not in ("self", "always", "clean", "log_file", "verbose")}
     digest.update(repr(sorted((name, repr(value)) for name, value in settings.items())).encode())

@@ -4,7 +4,7 @@ latency prove
 cover
 
 [options]
-timeout 480
+timeout 900
 prove: mode prove
 prove: depth 2
 cover: mode cover
