@@ -354,10 +354,9 @@ Limits
   261 s of its former 480 s limit in the run above. In a later ``make formal`` under a load average
   near 50 it timed out at 480 s after it had got only a small share of a core, while ``latency``
   passed in 432 s. Alone on the same machine it passed in 78 s (51 s of CPU). The limit is now
-  900 s. The proof is the same, with the same engine and depth. Yices and Boolector both ran out
-  of 480 s on it under the same load, and ``abc pdr`` had not converged after 150 s, so Bitwuzla
-  stays. ``make ci`` on fewer than six cores runs the proofs before everything else, so they get
-  the cores to themselves.
+  900 s. The proof is the same, with the same engine and depth. Yices, Boolector and ``abc pdr``
+  each ran out of 480 s on it under the same load, so Bitwuzla stays. ``make ci`` on fewer than six
+  cores runs the proofs before everything else, so they get the cores to themselves.
 - The result path harness replaces the lookup units with a delay line, so it proves the credit rule
   and the FIFO, not the stage timing of the lookup units. The top-level checker
   (``uaru_result_path_sva``) checks the same latency on the real pipeline in simulation.

@@ -363,6 +363,100 @@ one small top-level test go first, so both top-level builds start at once, and t
 the other workers busy meanwhile, the first test of every unit file ahead of the second. The other
 full-size tests follow, then the remaining top-level tests and the model tests.
 
+CI time
+-------
+
+``.ci/run`` installs the Python packages and runs ``make ci``. CI has 120 minutes, and we aim at
+30 minutes on eight cores. A later CI machine may have only two cores, so the figure that counts is
+the CPU time of the whole run, with the critical path second.
+
+``make ci`` picks its plan from ``nproc``, which follows ``taskset``:
+
+- On six cores or more, the suite (on all cores but three), the mutants (two copies at a time), the
+  proofs and then elab and lint all start at once. The suite starts both top-level builds first.
+- On fewer cores, the proofs run first, then lint beside elab, then the suite and then the mutants,
+  each on every core. The proofs and the mutant runs have wall-clock limits, so they never share the
+  cores with the suite there, and slang never meets the top-level compiles.
+- The cocotb runner gives each C++ compile as many jobs as the run has cores, at most four.
+- In ``make ci`` the mutant runner skips its runs of each named test without a mutant, because the
+  suite runs every one of those tests on the same sources and fails the CI run if one fails.
+  ``make mutants`` alone keeps them.
+
+Every model is compiled with ``OPT_FAST=-O1`` instead of Verilator's default ``-Os``. The C++
+compile is most of the CPU time of a test. The simulations spend their time in Python, so ``-O1``
+leaves them as fast, while ``-O0`` made the small top-level smoke test five times slower.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below are CPU seconds (user plus system of every process a step started) from runs
+on the shared eight-core machine at a load average of 25 to 60, with the RTL of this release. At
+that load a wall time says little, and the CPU time is also inflated when the machine swaps, so
+the system share varies between runs. Each row names what was run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU s before
+     - CPU s now
+     - Wall s
+     - How measured
+   * - Lint, three Verilator runs and two slang runs
+     - 124
+     - 124
+     - 227
+     - each command of ``make lint`` under ``/usr/bin/time``, slang at 5.4 and 5.6 GB
+   * - Elab
+     - 71
+     - 71
+     - 151
+     - ``make elab`` command under ``/usr/bin/time``, 2.3 GB
+   * - Proofs, all twelve tasks
+     - 368
+     - 368
+     - 693
+     - ``make formal`` with ``FORMAL_JOBS=2``, ``result_path.order`` timed out at its former limit
+   * - Result path ``order`` task alone
+     - 51
+     - 51
+     - 78
+     - ``sby`` of that task with Bitwuzla
+   * - Small top-level build without coverage
+     - 519
+     - 267
+     - 945 and 375
+     - ``test_smoke_small`` at ``-Os`` and ``-O1``, 111 s at ``-O0``
+   * - Small top-level coverage build
+     - 601
+     - not run
+     - 2,596
+     - ``make coverage JOBS=3``, ``-Os``
+   * - Full-size top-level coverage build
+     - 665
+     - not run
+     - 2,767
+     - ``make coverage JOBS=3``, ``-Os``
+   * - ACL leaf coverage build, C++ compile only
+     - 334
+     - 182
+     - 717 and 239
+     - ``make`` in a copy of the build at ``-Os`` and ``-O1``, 70 s at ``-O0``
+   * - Three mutants (M03, M12, M44)
+     - 198
+     - 92
+     - 124 and 73
+     - ``run.py M03 M12 M44 -j 2``, with the three runs without a mutant before and without them now
+   * - M40 with its eqy proof
+     - 160
+     - 160
+     - 308
+     - ``run.py M40 -j 2`` with its run without a mutant, eqy about 70 s of it
+
+The full-size test ``test_uc1_line_rate`` used 98 s of CPU time after its build, and the small
+top-level tests 4 to 8 s each. A unit test is mostly its build (20 to 270 s), and its simulation
+takes 1 to 22 s.
+
 Not yet covered
 ---------------
 

@@ -63,13 +63,17 @@ OpenROAD flow in `FLOW_HOME` with the ASAP7 platform. The test command, which CI
 `build/venv`, is:
 
 ```
-make ci        # lint and elab, then coverage (the whole suite), formal and mutants side by side
+make ci        # coverage (the whole suite), mutants, formal, elab and lint
 ```
 
 In `make ci` the suite runs once, on the coverage builds with assertions on, and that run gives both
 the test verdict and the coverage report. `make test` runs the same suite on the faster builds
-without coverage. Both use one pytest worker per core (`JOBS=n` to change it), and the mutants run
-`JOBS/2` copies at a time (`MUTANT_JOBS=n`).
+without coverage. On six cores or more `make ci` runs its targets side by side, with the suite on
+all cores but three and two mutant copies at a time. On fewer cores it runs the proofs first, then
+lint beside elab, then the suite and the mutants, each on every core. Every target runs even when
+another fails, and the log of each (`build/logs`) ends with its wall time and CPU time. Outside CI,
+`make test` and `make coverage` use one pytest worker per core (`JOBS=n` to change it), and the
+mutants run `JOBS/2` copies at a time (`MUTANT_JOBS=n`).
 
 | Target | What it does | In CI |
 |---|---|---|
@@ -106,7 +110,9 @@ All figures below come from the runs of this release unless the row says otherwi
 | Layout of `uaru_result_out`, small build | routed, no DRC, no negative slack | passed, setup +1,116 ps, hold +15 ps at WC (RTL before the registered pins) | `make pnr` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | at least 98.2 % line and 97.2 % branch, the lowest unit being the scrubber at 89.5 % branch (RTL before the registered pins, 74 of the suite's 91 simulations: all 47 top-level and 27 unit; the run was stopped before the rest) | `make coverage` |
 | Cover points of the verification plan | every one hit | 59 of 60 in that run, `c_cpl_exists` missed; the smoke test now adds a loaded route again and checks EXISTS, which has not been through a coverage run | `make coverage` |
-| CI wall time on 8 cores | about 30 min, and below 120 min on 2 cores | not measured: the one run shared the machine at a load average of 35 to 80 (see known issues) | `.ci/run` |
+| CI wall time on 8 cores, clean clone | about 30 min | to be measured on a quiet machine | `.ci/run` |
+| CI wall time on 2 cores, clean clone | below 120 min | to be measured on a quiet machine (`taskset -c 0,1`) | `.ci/run` |
+| CPU time of the CI steps | as low as the checks allow | lint 124 s, elab 71 s, proofs 368 s, top-level coverage builds 601 s (small) and 665 s (full) at `-Os`, a mutant about 31 s; the rest is in `doc/verification.rst` (measured one step at a time on a shared machine) | `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` |
 
 Timing and layout figures are in `doc/synthesis.rst`, which also says what has not been run.
 
@@ -140,12 +146,13 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   from the ports; only `dv/unit/cuckoo` covers it.
 - Proofs run at small sizes: the allocator is proved unbounded at 64 words, and the counter
   forwarding proof is unbounded at 2 counter words with 1-bit counter halves (a larger size timed
-  out). The result-path order proof used 261 s of its 480 s limit on a loaded machine, so a slow CI
-  machine could time it out.
+  out). The result-path order proof needs 50 to 120 s of CPU time and timed out at its former
+  480 s wall-clock limit under a load average near 50. Its limit is now 900 s, and a machine that
+  is loaded by other work can still time it out.
 - Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
   them.
-- The CI time has not been measured. In the one run of `.ci/run` on 8 cores the machine was shared
-  at a load average of 35 to 80: lint took 6,092 s, elab 2,168 s and mutants 5,838 s, the top-level
-  coverage builds took about 90 minutes, and the run was stopped in the unit tests. In that run
-  `make formal` failed on a timed-out allocator proof and `make mutants` on runs cut off by the
-  15-minute limit of the mutant runner (now 40 minutes in `make mutants`).
+- The CI time has not been measured on a clean clone. Earlier runs of `.ci/run` shared the machine
+  at a load average of 35 to 80 and took hours, mostly waiting for cores, and the last CI run of
+  this RTL took 2,792 s on a core count that was not recorded. The CPU time of each step
+  was measured one step at a time on this release (see `doc/verification.rst`), and a whole CI
+  run is estimated from it, not measured.
