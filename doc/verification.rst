@@ -452,10 +452,22 @@ the system share varies between runs. Each row names what was run.
      - 160
      - 308
      - ``run.py M40 -j 2`` with its run without a mutant, eqy about 70 s of it
+   * - Suite on coverage builds, first 54 of 165 tests
+     - 5,056
+     - not run
+     - 3,800
+     - ``make coverage JOBS=3``, of which 4,470 s in 29 builds at ``-Os``
 
-The full-size test ``test_uc1_line_rate`` used 98 s of CPU time after its build, and the small
-top-level tests 4 to 8 s each. A unit test is mostly its build (20 to 270 s), and its simulation
-takes 1 to 22 s.
+The full-size tests used about 100 s of CPU time each after their build, and the small top-level
+tests 4 to 8 s each. A unit test is mostly its build, and its simulation takes 1 to 22 s. The
+largest coverage builds are units, not the top level: the route lookup bench took 876 s, the
+full-size long-prefix bench 582 s, the ACL walker 381 s and the ACL leaf 274 s.
+
+The suite run had reached 54 of its 165 tests when these notes were written, so neither its total
+nor the coverage of this RTL was measured. From the rows above we estimate a whole CI run at about
+8,500 s of CPU time before and 6,900 s now, which is about an hour on two cores kept busy. On
+eight cores the critical path is the largest build and its longest simulation, and we estimate it
+at 15 to 20 minutes. Both are estimates, not measurements.
 
 Not yet covered
 ---------------
