@@ -455,7 +455,7 @@ the system share varies between runs. Each row names what was run.
    * - Suite on coverage builds, first 54 of 165 tests
      - 5,056
      - not run
-     - 3,800
+     - 4,900
      - ``make coverage JOBS=3``, of which 4,470 s in 29 builds at ``-Os``
 
 The full-size tests used about 100 s of CPU time each after their build, and the small top-level
