@@ -30,11 +30,11 @@ all: ci
 # On six cores or more the targets run side by side, and the suite and the mutants share the
 # cores that lint, elab and the proofs leave. On a smaller machine they run one after another,
 # lint beside elab, so the wall-clock limits of the proofs and the mutant runs never see more
-# jobs than cores, and slang (about 7 GB on the full design) never meets the suite's builds.
+# jobs than cores, and slang (about 6 GB on the full design) never meets the suite's builds.
 CI_WIDE := $(shell test $(NPROC) -ge 6 && echo 1)
 ifeq ($(CI_WIDE),1)
 ci: venv
-	$(MAKE) --no-print-directory -k -j 5 timed-coverage timed-mutants timed-formal timed-checks \
+	$(MAKE) --no-print-directory -k -j 4 timed-coverage timed-mutants timed-formal timed-checks \
 	  JOBS=$$(( $(NPROC) - 3 )) MUTANT_JOBS=2 MUTANT_ARGS=--no-baseline
 else
 ci: venv

@@ -214,11 +214,12 @@ def shared_test(self, *args, **kwargs):
 
 cocotb_runner.Verilator.build = shared_build
 
+cocotb_runner.Verilator.test = shared_test
+
 # The runner sizes each C++ compile by the machine's core count. It takes the cores this process
 # may run on instead, so a run pinned with taskset starts no more compile jobs than it has cores.
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = max(1, min(cocotb_runner.MAX_PARALLEL_BUILD_JOBS,
                                                    len(os.sched_getaffinity(0))))
-cocotb_runner.Verilator.test = shared_test
 
 
 def pytest_collection_modifyitems(session, config, items):
