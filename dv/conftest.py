@@ -213,7 +213,6 @@ def shared_test(self, *args, **kwargs):
 
 
 cocotb_runner.Verilator.build = shared_build
-
 cocotb_runner.Verilator.test = shared_test
 
 # The runner sizes each C++ compile by the machine's core count. It takes the cores this process
