@@ -452,22 +452,26 @@ the system share varies between runs. Each row names what was run.
      - 160
      - 308
      - ``run.py M40 -j 2`` with its run without a mutant, eqy about 70 s of it
-   * - Suite on coverage builds, first 54 of 165 tests
-     - 5,056
+   * - Suite on coverage builds, all 165 tests, and the report
+     - 5,652
      - not run
-     - 4,900
-     - ``make coverage JOBS=3``, of which 4,470 s in 29 builds at ``-Os``
+     - 5,340
+     - ``make coverage JOBS=3`` at ``-Os``, 4,470 s of it in 29 builds
 
 The full-size tests used about 100 s of CPU time each after their build, and the small top-level
 tests 4 to 8 s each. A unit test is mostly its build, and its simulation takes 1 to 22 s. The
 largest coverage builds are units, not the top level: the route lookup bench took 876 s, the
 full-size long-prefix bench 582 s, the ACL walker 381 s and the ACL leaf 274 s.
 
-The suite run had reached 54 of its 165 tests when these notes were written, so neither its total
-nor the coverage of this RTL was measured. From the rows above we estimate a whole CI run at about
-8,500 s of CPU time before and 6,900 s now, which is about an hour on two cores kept busy. On
-eight cores the critical path is the largest build and its longest simulation, and we estimate it
-at 15 to 20 minutes. Both are estimates, not measurements.
+That suite run passed (164 tests passed and the long-prefix repair case failed as expected) and
+gave 99.5 % line and 97.9 % branch coverage with all 60 cover points hit. Its builds took 4,470 s,
+the simulations of the four full-size tests about 380 s, the 57 small top-level tests about 390 s,
+the unit simulations about 370 s and the model tests 8 s. The ``-O1`` change was measured on single
+builds only, not on a whole suite run. From the rows above we estimate a whole CI run at about
+8,100 s of CPU time before and 6,700 s now, which is about an hour on two cores kept busy. On eight
+cores the critical path is the route lookup build followed by the full-size top-level build and
+its longest simulation, and we estimate it at 15 to 20 minutes. Both are estimates, not
+measurements.
 
 Not yet covered
 ---------------

@@ -108,11 +108,11 @@ All figures below come from the runs of this release unless the row says otherwi
 | Worst setup slack of single units at full size, before placement | 0 ps or more | next hop +950.0 ps, result FIFO +1,578.0 ps, ACL walker +942.3 ps, ACL leaf matcher +1,074.6 ps, long-prefix table +1,042.2 ps (364,011 cells, first wrapper version) | flow `synth` with `UARU_UNIT` |
 | Layout of `uaru_scrub`, small build | routed, no DRC, no negative slack | passed, setup +1,042.2 ps and hold +13.1 ps at WC, +1,290.7 ps and +18.9 ps at BC | `make pnr PNR_UNITS=uaru_scrub` |
 | Layout of `uaru_result_out`, small build | routed, no DRC, no negative slack | passed, setup +1,116 ps, hold +15 ps at WC (RTL before the registered pins) | `make pnr` |
-| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | at least 98.2 % line and 97.2 % branch, the lowest unit being the scrubber at 89.5 % branch (RTL before the registered pins, 74 of the suite's 91 simulations: all 47 top-level and 27 unit; the run was stopped before the rest). Not measured on this RTL: the run of this release was stopped at 55 of 165 tests | `make coverage` |
-| Cover points of the verification plan | every one hit | 59 of 60 in that run, `c_cpl_exists` missed; the smoke test now adds a loaded route again and checks EXISTS, which has not been through a complete coverage run | `make coverage` |
+| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,059 of 1,064) and 97.9 % branch (1,402 of 1,432) over all 165 tests and 92 simulations; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.8 % or more | `make coverage` |
+| Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` |
 | CI wall time on 8 cores, clean clone | about 30 min | to be measured on a quiet machine | `.ci/run` |
 | CI wall time on 2 cores, clean clone | below 120 min | to be measured on a quiet machine (`taskset -c 0,1`) | `.ci/run` |
-| CPU time of the CI steps | as low as the checks allow | lint 124 s, elab 71 s, proofs 368 s, top-level coverage builds 601 s (small) and 665 s (full) at `-Os`, a mutant about 31 s; the rest is in `doc/verification.rst` (measured one step at a time on a shared machine) | `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` |
+| CPU time of the CI steps | as low as the checks allow | lint 124 s, elab 71 s, proofs 368 s, the suite on coverage builds 5,652 s at `-Os` (before the `-O1` change), a mutant about 31 s; the rest is in `doc/verification.rst` (measured on a shared machine) | `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` |
 
 Timing and layout figures are in `doc/synthesis.rst`, which also says what has not been run.
 
