@@ -468,7 +468,7 @@ gave 99.5 % line and 97.9 % branch coverage with all 60 cover points hit. Its bu
 the simulations of the four full-size tests about 380 s, the 57 small top-level tests about 390 s,
 the unit simulations about 370 s and the model tests 8 s. The ``-O1`` change was measured on single
 builds only, not on a whole suite run. From the rows above we estimate a whole CI run at about
-8,100 s of CPU time before and 6,700 s now, which is about an hour on two cores kept busy. On eight
+8,100 s of CPU time before and 6,400 s now, which is about an hour on two cores kept busy. On eight
 cores the critical path is the route lookup build followed by the full-size top-level build and
 its longest simulation, and we estimate it at 15 to 20 minutes. Both are estimates, not
 measurements.
