@@ -93,9 +93,27 @@ def source_paths(arguments):
     return paths
 
 
+# MODEL COMPILE
+# The C++ compile takes most of the CPU time of a test. Every model is compiled at -O1 instead of
+# the default -Os, which cuts that time by about a quarter and leaves the simulations as fast. At
+# -O0 the compile is faster still, but a top-level simulation runs about five times slower.
+MAKE_ARGS = ["OPT_FAST=-O1"]
+_original_build_command = cocotb_runner.Verilator._build_command
+
+
+def build_command(self):
+    commands = _original_build_command(self)
+    commands[-1] = list(commands[-1]) + MAKE_ARGS
+    return commands
+
+
+cocotb_runner.Verilator._build_command = build_command
+
+
 def build_stamp(arguments):
     """Hash of every input of a build: arguments, tool versions and source contents."""
     digest = hashlib.sha256()
+    digest.update(repr(MAKE_ARGS).encode())
     settings = {name: value for name, value in arguments.items()
                 if name not in ("self", "always", "clean", "log_file", "verbose")}
     digest.update(repr(sorted((name, repr(value)) for name, value in settings.items())).encode())
@@ -196,6 +214,11 @@ def shared_test(self, *args, **kwargs):
 
 cocotb_runner.Verilator.build = shared_build
 cocotb_runner.Verilator.test = shared_test
+
+# The runner sizes each C++ compile by the machine's core count. It takes the cores this process
+# may run on instead, so a run pinned with taskset starts no more compile jobs than it has cores.
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = max(1, min(cocotb_runner.MAX_PARALLEL_BUILD_JOBS,
+                                                   len(os.sched_getaffinity(0))))
 
 
 def pytest_collection_modifyitems(session, config, items):
