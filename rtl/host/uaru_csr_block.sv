@@ -2,70 +2,70 @@
 module uaru_csr_block
   import uaru_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // AXI4-Lite
-    input  logic                    s_csr_axil_awvalid,
-    output logic                    s_csr_axil_awready,
-    input  logic     [CsrAddrW-1:0] s_csr_axil_awaddr,
+    input  logic                      s_csr_axil_awvalid,
+    output logic                      s_csr_axil_awready,
+    input  logic     [  CsrAddrW-1:0] s_csr_axil_awaddr,
     // Protection bits are accepted and not checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic     [         2:0] s_csr_axil_awprot,
+    input  logic     [           2:0] s_csr_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    s_csr_axil_wvalid,
-    output logic                    s_csr_axil_wready,
-    input  logic     [CsrDataW-1:0] s_csr_axil_wdata,
-    input  logic     [         3:0] s_csr_axil_wstrb,
-    output logic                    s_csr_axil_bvalid,
-    input  logic                    s_csr_axil_bready,
-    output logic     [         1:0] s_csr_axil_bresp,
-    input  logic                    s_csr_axil_arvalid,
-    output logic                    s_csr_axil_arready,
-    input  logic     [CsrAddrW-1:0] s_csr_axil_araddr,
+    input  logic                      s_csr_axil_wvalid,
+    output logic                      s_csr_axil_wready,
+    input  logic     [  CsrDataW-1:0] s_csr_axil_wdata,
+    input  logic     [           3:0] s_csr_axil_wstrb,
+    output logic                      s_csr_axil_bvalid,
+    input  logic                      s_csr_axil_bready,
+    output logic     [           1:0] s_csr_axil_bresp,
+    input  logic                      s_csr_axil_arvalid,
+    output logic                      s_csr_axil_arready,
+    input  logic     [  CsrAddrW-1:0] s_csr_axil_araddr,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic     [         2:0] s_csr_axil_arprot,
+    input  logic     [           2:0] s_csr_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                    s_csr_axil_rvalid,
-    input  logic                    s_csr_axil_rready,
-    output logic     [CsrDataW-1:0] s_csr_axil_rdata,
-    output logic     [         1:0] s_csr_axil_rresp,
-    output logic                    irq,
+    output logic                      s_csr_axil_rvalid,
+    input  logic                      s_csr_axil_rready,
+    output logic     [  CsrDataW-1:0] s_csr_axil_rdata,
+    output logic     [           1:0] s_csr_axil_rresp,
+    output logic                      irq,
     // status inputs
-    input  logic                    fabric_init_done,
-    input  logic     [        31:0] fabric_csr_init_progress,
-    input  logic                    seq_csr_busy,
-    input  logic                    cpl_csr_stalled,
-    input  logic     [        31:0] route_csr_alloc_free        [NumAllocator],
-    input  logic     [        31:0] route_csr_host_routes,
-    input  logic     [        31:0] route_csr_lp_routes,
-    input  logic     [        31:0] route_csr_cuckoo_moves,
-    input  logic     [AclTables-1:0] intake_csr_acl_version,
-    input  logic     [        31:0] scrub_csr_position,
-    input  logic     [        31:0] scrub_csr_passes,
+    input  logic                      fabric_init_done,
+    input  logic     [          31:0] fabric_csr_init_progress,
+    input  logic                      seq_csr_busy,
+    input  logic                      cpl_csr_stalled,
+    input  logic     [          31:0] route_csr_alloc_free        [NumAllocator],
+    input  logic     [          31:0] route_csr_host_routes,
+    input  logic     [          31:0] route_csr_lp_routes,
+    input  logic     [          31:0] route_csr_cuckoo_moves,
+    input  logic     [ AclTables-1:0] intake_csr_acl_version,
+    input  logic     [          31:0] scrub_csr_position,
+    input  logic     [          31:0] scrub_csr_passes,
     // events
-    input  logic                    intake_csr_key_accepted,
-    input  logic                    intake_csr_bubble_forced,
-    input  logic                    output_csr_result_sent,
-    input  logic                    parser_csr_cmd_received,
-    input  logic                    cpl_csr_sent,
-    input  logic                    cpl_csr_bad_sent,
+    input  logic                      intake_csr_key_accepted,
+    input  logic                      intake_csr_bubble_forced,
+    input  logic                      output_csr_result_sent,
+    input  logic                      parser_csr_cmd_received,
+    input  logic                      cpl_csr_sent,
+    input  logic                      cpl_csr_bad_sent,
     // error log
-    output logic                    csr_fabric_errlog_pop,
-    output logic                    csr_fabric_errlog_clear,
-    input  logic     [        63:0] fabric_csr_errlog_entry,
-    input  logic     [        31:0] fabric_csr_errlog_status,
-    input  logic     [        31:0] fabric_csr_ecc_corrected,
-    input  logic     [        31:0] fabric_csr_ecc_uncorrectable,
-    input  logic                    fabric_csr_irq_corrected,
-    input  logic                    fabric_csr_irq_uncorrectable,
-    input  logic                    fabric_csr_irq_overflow,
+    output logic                      csr_fabric_errlog_pop,
+    output logic                      csr_fabric_errlog_clear,
+    input  logic     [          63:0] fabric_csr_errlog_entry,
+    input  logic     [          31:0] fabric_csr_errlog_status,
+    input  logic     [          31:0] fabric_csr_ecc_corrected,
+    input  logic     [          31:0] fabric_csr_ecc_uncorrectable,
+    input  logic                      fabric_csr_irq_corrected,
+    input  logic                      fabric_csr_irq_uncorrectable,
+    input  logic                      fabric_csr_irq_overflow,
     // control outputs
-    output profile_t                csr_intake_profile          [  NumProfile],
-    output logic     [         3:0] csr_route_move_limit,
-    output logic     [         7:0] csr_route_bucket_budget,
-    output logic                    csr_scrub_enable,
-    output logic     [        15:0] csr_scrub_interval,
-    output logic     [        15:0] csr_scrub_timer
+    output profile_t [NumProfile-1:0] csr_intake_profile,
+    output logic     [           3:0] csr_route_move_limit,
+    output logic     [           7:0] csr_route_bucket_budget,
+    output logic                      csr_scrub_enable,
+    output logic     [          15:0] csr_scrub_interval,
+    output logic     [          15:0] csr_scrub_timer
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -87,42 +87,42 @@ module uaru_csr_block
 `endif
   localparam logic [31:0] ConfigValue = {15'd0, SmallBuild, 8'(ResultFifoDepth), 8'(Latency)};
 
-  logic                live_q;
-  logic                aw_held_q;
+  logic                     live_q;
+  logic                     aw_held_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CsrAddrW-1:0] aw_addr_q;  // byte offset ignored
+  logic [     CsrAddrW-1:0] aw_addr_q;  // byte offset ignored
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                w_held_q;
-  logic [CsrDataW-1:0] w_data_q;
-  logic [         3:0] w_strb_q;
-  logic                write_fire;
-  logic                read_fire;
+  logic                     w_held_q;
+  logic [     CsrDataW-1:0] w_data_q;
+  logic [              3:0] w_strb_q;
+  logic                     write_fire;
+  logic                     read_fire;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CsrAddrW-1:0] read_addr;  // byte offset ignored
+  logic [     CsrAddrW-1:0] read_addr;  // byte offset ignored
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CsrDataW-1:0] read_value;
-  logic                read_mapped;
-  logic                write_mapped;
-  logic [CsrDataW-1:0] byte_mask;
-  logic [         3:0] move_limit_q;
-  logic [         7:0] bucket_budget_q;
-  logic                scrub_enable_q;
-  logic [        15:0] scrub_interval_q;
-  logic [        15:0] scrub_timer_q;
-  logic [    IrqW-1:0] irq_status_q;
-  logic [    IrqW-1:0] irq_enable_q;
-  logic [    IrqW-1:0] irq_set;
-  logic [    IrqW-1:0] irq_clear;
-  logic [    IrqW-1:0] irq_status_next;
+  logic [     CsrDataW-1:0] read_value;
+  logic                     read_mapped;
+  logic                     write_mapped;
+  logic [     CsrDataW-1:0] byte_mask;
+  logic [              3:0] move_limit_q;
+  logic [              7:0] bucket_budget_q;
+  logic                     scrub_enable_q;
+  logic [             15:0] scrub_interval_q;
+  logic [             15:0] scrub_timer_q;
+  logic [         IrqW-1:0] irq_status_q;
+  logic [         IrqW-1:0] irq_enable_q;
+  logic [         IrqW-1:0] irq_set;
+  logic [         IrqW-1:0] irq_clear;
+  logic [         IrqW-1:0] irq_status_next;
   logic [EventCounterW-1:0] keys_q;
   logic [EventCounterW-1:0] results_q;
-  logic [   WordW-1:0] keys_hi_q;
-  logic [   WordW-1:0] results_hi_q;
-  logic [   WordW-1:0] bubbles_q;
-  logic [   WordW-1:0] commands_q;
-  logic [   WordW-1:0] completions_q;
-  logic [   WordW-1:0] profile_q                         [NumProfile];
-  logic                status_busy;
+  logic [        WordW-1:0] keys_hi_q;
+  logic [        WordW-1:0] results_hi_q;
+  logic [        WordW-1:0] bubbles_q;
+  logic [        WordW-1:0] commands_q;
+  logic [        WordW-1:0] completions_q;
+  logic [        WordW-1:0] profile_q                         [NumProfile];
+  logic                     status_busy;
 
   // Byte offsets within a word are ignored.
   function automatic logic csr_mapped(input logic [CsrAddrW-1:2] addr);

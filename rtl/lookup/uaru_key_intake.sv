@@ -10,7 +10,7 @@ module uaru_key_intake
     /* verilator lint_off UNUSEDSIGNAL */
     input logic s_key_axis_tlast,  // every beat is one key
     /* verilator lint_on UNUSEDSIGNAL */
-    input profile_t csr_intake_profile[NumProfile],
+    input profile_t [NumProfile-1:0] csr_intake_profile,
     input logic fabric_intake_init_done,
     input logic maint_intake_pending,
     // Idle cycles are bubbles already, so a waiting scrub access needs nothing more

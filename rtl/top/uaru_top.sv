@@ -133,7 +133,7 @@ module uaru_top
   logic                             host_intake_pending;
   logic                             update_intake_pending;
   logic                             maint_intake_pending;
-  profile_t                         csr_intake_profile           [     NumProfile];
+  profile_t      [  NumProfile-1:0] csr_intake_profile;
   logic          [             3:0] csr_route_move_limit;
   logic          [            31:0] route_csr_alloc_free         [   NumAllocator];
   logic                             intake_csr_key_accepted;

@@ -36,7 +36,7 @@ module uaru_acl_walk_harness
     output logic  [                  AclLevels-1:0] ecc_uncorr
 );
 
-  profile_t profile[NumProfile];
+  profile_t [NumProfile-1:0] profile;
 
   for (genvar i = 0; i < NumProfile; i++) begin : g_profile
     assign profile[i] = profile_t'(profile_flat[i*$bits(profile_t)+:$bits(profile_t)]);

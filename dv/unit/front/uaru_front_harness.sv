@@ -24,7 +24,7 @@ module uaru_front_harness
 
   localparam int unsigned DelayDepth = StageResult - StageIntakeOut;
 
-  profile_t profile[NumProfile];
+  profile_t [NumProfile-1:0] profile;
   lookup_key_t intake_route_key_s4;
   acl_key_t intake_acl_key_s4;
   maint_done_t intake_fabric_done;

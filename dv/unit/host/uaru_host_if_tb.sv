@@ -63,18 +63,18 @@ module uaru_host_if_tb
     input  logic                           fabric_csr_irq_overflow
 );
 
-  profile_t    csr_intake_profile   [NumProfile];
-  logic [31:0] route_csr_alloc_free [NumAllocator];
+  profile_t    [ NumProfile-1:0] csr_intake_profile;
+  logic        [           31:0] route_csr_alloc_free    [NumAllocator];
 
   // Executors, scrubber and table status are stand-ins in this bench. Each
   // executor completes one cycle after its start with status UNSUPPORTED.
   logic        [NumExecutor-1:0] host_exe_start;
   logic        [NumExecutor-1:0] exe_host_done;
   cmd_t                          host_exe_cmd;
-  cmd_status_e                   exe_host_status   [NumExecutor];
-  logic        [   CplDataW-1:0] exe_host_data     [NumExecutor];
-  logic        [ BeatCountW-1:0] exe_host_beats    [NumExecutor];
-  logic        [ MaintDataW-1:0] exe_cpl_read_data [NumExecutor];
+  cmd_status_e                   exe_host_status         [ NumExecutor];
+  logic        [   CplDataW-1:0] exe_host_data           [ NumExecutor];
+  logic        [ BeatCountW-1:0] exe_host_beats          [ NumExecutor];
+  logic        [ MaintDataW-1:0] exe_cpl_read_data       [ NumExecutor];
   logic        [            7:0] csr_route_bucket_budget;
   logic                          csr_scrub_enable;
   logic        [           15:0] csr_scrub_interval;
