@@ -104,7 +104,10 @@ formal-%:
 # SYNTHESIS AND LAYOUT
 # The stock OpenROAD flow in FLOW_HOME, outside CI. Results land in build/syn.
 ORFS      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
-PNR_UNITS = uaru_result_out uaru_key_intake uaru_nexthop uaru_fabric uaru_host_if uaru_route_engine uaru_route_lookup
+# Every unit of uaru_top, smallest first by standard cells at the small build.
+PNR_UNITS = uaru_counter_exec uaru_scrub uaru_result_out uaru_acl_cmd uaru_mem_inject uaru_nexthop \
+  uaru_key_intake uaru_host_if uaru_stats uaru_fabric uaru_route_engine uaru_acl_walk uaru_acl_leaf \
+  uaru_route_lookup
 
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
@@ -114,10 +117,12 @@ synth:
 
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
-	set -e; for unit in $(PNR_UNITS); do \
-	  $(ORFS) UARU_SIZE=small UARU_UNIT=$$unit finish; \
-	  $(ORFS) UARU_SIZE=small UARU_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check; \
-	done
+	failed=; for unit in $(PNR_UNITS); do \
+	  { $(ORFS) UARU_SIZE=small UARU_UNIT=$$unit finish && \
+	    $(ORFS) UARU_SIZE=small UARU_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check; \
+	  } || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "Layout failed:$$failed"; exit 1; }
 	$(ORFS) UARU_SIZE=small synth
 	iverilog -g2012 -s uaru_gate_reset_tb -o build/syn/gate_reset.vvp build/syn/results/asap7/uaru/small/1_2_yosys.v \
 	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
