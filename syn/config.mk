@@ -51,10 +51,17 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# The next-hop unit has 2048x39 macros taller than a core at 30 percent, and
-# the key intake has more pins than that core has room for on its edge.
+# The next-hop unit has 2048x39 macros taller than a core at 30 percent. The
+# other units below have more pins than that core has room for on its edge
+# (about ten per micron), so their cores are sized for the pins.
 ifneq ($(filter $(UARU_UNIT),uaru_nexthop uaru_key_intake),)
 export CORE_UTILIZATION ?= 20
+else ifeq ($(UARU_UNIT),uaru_host_if)
+export CORE_UTILIZATION ?= 12
+else ifeq ($(UARU_UNIT),uaru_fabric)
+export CORE_UTILIZATION ?= 10
+else ifeq ($(UARU_UNIT),uaru_counter_exec)
+export CORE_UTILIZATION ?= 5
 else
 export CORE_UTILIZATION ?= 30
 endif
