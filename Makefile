@@ -106,7 +106,7 @@ formal-%:
 ORFS      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 # Every unit of uaru_top, smallest first by standard cells at the small build.
 PNR_UNITS = uaru_counter_exec uaru_scrub uaru_result_out uaru_acl_cmd uaru_mem_inject uaru_nexthop \
-  uaru_key_intake uaru_host_if uaru_stats uaru_fabric uaru_route_engine uaru_acl_walk uaru_acl_leaf \
+  uaru_key_intake uaru_host_if uaru_stats uaru_fabric uaru_acl_walk uaru_route_engine uaru_acl_leaf \
   uaru_route_lookup
 
 synth:
