@@ -19,9 +19,30 @@ Flow setup
   timing at both corners.
 - ``UARU_SIZE`` selects the full tables (``full``, the shipped build) or the ``UARU_SIZE_SMALL`` tables
   (``small``). ``UARU_UNIT`` builds one unit module instead of ``uaru_top`` from the same configuration
-  and SDC, for a layout unit by unit. The next-hop unit and the key intake are floorplanned at 20 %
-  utilization instead of 30 %, because the 2048x39 macros of the first are taller than the smaller
-  core and the 2,872 pins of the second do not fit on its edge.
+  and SDC, for a layout unit by unit.
+- A unit core is floorplanned at 30 % utilization, with these exceptions. The next-hop unit is at
+  20 % because its 2048x39 macros are taller than the smaller core. The other units below have more
+  pins than the edge of a 30 % core can take (about ten pins per micron of die edge), so their cores
+  are sized for the pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Utilization
+   * - ``uaru_key_intake``
+     - 3,947
+     - 20 %
+   * - ``uaru_host_if``
+     - 7,426
+     - 12 %
+   * - ``uaru_fabric``
+     - 8,365
+     - 10 %
+   * - ``uaru_counter_exec``
+     - 2,399
+     - 5 %
 
 Constraints
 -----------
@@ -65,14 +86,25 @@ cell and macro counts, the area and the worst setup paths at WC. The report is t
 when the reset and enable nets are still unbuffered, so recovery and removal checks on the reset pins
 are left out and only data pins are timed.
 
-``make pnr`` takes each unit of the small build through the whole flow (floorplan, placement, clock
-tree, routing and extraction) and then checks it with ``syn/pnr_check.tcl``: no unrouted signal net,
-no violation in the router DRC report, and no negative setup or hold slack at WC or BC with the
-extracted parasitics. A missing report counts as a failure. It then simulates the synthesized small
-netlist from X in Icarus (``syn/uaru_gate_reset_tb.sv``, with the macro models of ``dv/models``) and
-requires every control output to be known in the 200 cycles after reset. Both targets run outside CI.
+``make pnr`` takes each unit in ``PNR_UNITS`` through the whole flow at the small build (floorplan,
+placement, clock tree, routing and extraction) and then checks it with ``syn/pnr_check.tcl``. The
+list holds every unit of ``uaru_top`` by default, and ``make pnr PNR_UNITS="uaru_scrub uaru_acl_cmd"``
+lays out only the units named. A unit that fails does not stop the units after it, and the target
+fails at the end of the list with the names of the failed units.
 
-The whole design is laid out unit by unit because the small build is still far above 40,000 cells: the
+The check requires every signal net to be routed, no violation in the router DRC report, and no
+negative setup or hold slack at WC or BC with the extracted parasitics. It writes
+``build/syn/pnr_small_<unit>_report.txt`` with these figures and with the standard cells (fill, decap
+and tap cells left out), the macros by master, the core area, the utilization of cells and macros
+together, and the hold buffers inserted after the clock tree and after global routing. A missing
+database, log, report or parasitics file is a failure, and so are a DRC report line of an unknown form,
+an instance of an unknown master class and a slack with no constrained path behind it.
+
+After the units, ``make pnr`` simulates the synthesized small netlist from X in Icarus
+(``syn/uaru_gate_reset_tb.sv``, with the macro models of ``dv/models``) and requires every control
+output to be known in the 200 cycles after reset. Both targets run outside CI.
+
+The whole design is laid out unit by unit because the small build is far above 40,000 cells: the
 logic and the flop arrays do not shrink with the tables, only the number of macro tiles does. The glue
 in ``uaru_top`` (reset synchronizer and the OR of the maintenance returns) is not in any unit layout.
 
@@ -256,6 +288,181 @@ bank (192 tiles at 960 fF for the 64K-word banks), which the flow buffers only a
 The logic in front of these nets takes at most 0.7 ns, so we expect the paths to close once the
 nets are buffered, but no placed run has shown it.
 
+Layout of the units
+~~~~~~~~~~~~~~~~~~~
+
+Every unit of ``uaru_top`` was synthesized alone at the small build (the flow's ``synth`` step with
+``UARU_UNIT``) on commit 58e5434 to plan the layouts. The counts are after synthesis, before any
+buffering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, small build
+     - Standard cells
+     - Macros
+     - Pins
+   * - ``uaru_counter_exec``
+     - 1,734
+     - 0
+     - 2,399
+   * - ``uaru_scrub``
+     - 2,424
+     - 0
+     - 1,313
+   * - ``uaru_result_out``
+     - 4,142
+     - 2 fakeregfile_64x64
+     - 264
+   * - ``uaru_acl_cmd``
+     - 5,062
+     - 0
+     - 1,366
+   * - ``uaru_mem_inject``
+     - 6,590
+     - 0
+     - 1,882
+   * - ``uaru_nexthop``
+     - 12,288
+     - 2 fakeram7_2048x39, 1 fakeram7_128x64
+     - 1,773
+   * - ``uaru_key_intake``
+     - 15,591
+     - 0
+     - 3,947
+   * - ``uaru_host_if``
+     - 33,486
+     - 0
+     - 7,426
+   * - ``uaru_stats``
+     - 41,119
+     - 30 fakeregfile_128x64
+     - 1,534
+   * - ``uaru_fabric``
+     - 42,877
+     - 0
+     - 8,365
+   * - ``uaru_acl_walk``
+     - 111,709
+     - 24 fakeram7_256x32, 2 fakeram7_128x64
+     - 2,498
+   * - ``uaru_route_engine``
+     - 121,309
+     - 2 fakeregfile_128x64
+     - 2,330
+   * - ``uaru_acl_leaf``
+     - 124,477
+     - 72 fakeram7_128x64
+     - 2,113
+   * - ``uaru_route_lookup``
+     - 215,471
+     - 13 fakeram7_256x256, 48 fakeram7_64x28, 6 fakeram7_256x32
+     - 3,991
+
+The host interface and the key intake now pass the flow's memory check, because the intake profiles
+cross between them as a packed array. Six units are above 40,000 cells at the small build. They
+must be split further or laid out at a reduced size before a layout of them is meaningful on this
+machine, and neither has been done. The route lookup unit would be split into the trie levels, the
+host table and the long-prefix table, and ``uaru_stats`` and ``uaru_fabric`` are only a few percent
+above the limit.
+
+The layouts below ran with ``make pnr`` steps per unit (``finish`` and then the check), two at a
+time with ``NUM_CORES=2``, on a shared machine at a load average of 25 to 55. Slack is with the
+extracted parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, small build
+     - Commit
+     - Standard cells
+     - Macros
+     - Core area, utilization
+     - Setup slack WC, BC
+     - Hold slack WC, BC
+     - DRC
+     - Hold buffers
+     - Result
+   * - ``uaru_result_out``
+     - 58e5434
+     - 4,461
+     - 2 fakeregfile_64x64
+     - 3,644.8 um2, 31.4 %
+     - +1,132.3 ps, +1,369.5 ps
+     - +20.1 ps, +0.1 ps
+     - 0
+     - 99
+     - Passed
+   * - ``uaru_scrub``
+     - 58e5434
+     - 3,694
+     - 0
+     - 1,281.8 um2, 38.2 %
+     - +1,042.2 ps, +1,290.7 ps
+     - +13.1 ps, +18.9 ps
+     - 0
+     - 36
+     - Passed
+   * - ``uaru_counter_exec``
+     - 9d2257d
+     - 2,102
+     - 0
+     - 3,839.6 um2, 5.2 %
+     - +1,451.5 ps, +1,705.7 ps
+     - +45.7 ps, +8.2 ps
+     - 0
+     - 0
+     - Passed at the second attempt. The first stopped at pin placement at 30 % utilization
+       (2,399 pins for 1,160 places), so the core was sized for the pins.
+   * - ``uaru_mem_inject``
+     - 58e5434
+     - 8,171
+     - 0
+     - 3,039.8 um2, 34.4 %
+     - +1,055.7 ps, +1,623.2 ps
+     - +23.2 ps, +37.1 ps
+     - 0
+     - 245
+     - Passed at the second attempt. The first was killed by the kernel out of memory in detailed
+       routing, while other jobs filled the machine, and the second resumed at detailed routing.
+   * - ``uaru_acl_cmd``
+     - 9d2257d
+     - 6,602
+     - 0
+     - 2,584.8 um2, 35.0 %
+     - +1,360.3 ps, +1,637.5 ps
+     - +21.5 ps, +16.6 ps
+     - 0
+     - 1
+     - Passed
+
+The worst hold path of ``uaru_result_out`` at BC is a write data register into a
+``fakeregfile_64x64`` tile, met by 0.07 ps. The macro Liberty file has one typical corner with a
+50 ps hold time, and the hold repair stops at zero margin, so a small change of placement can turn
+this path negative. The figures of ``uaru_scrub`` are the same to 0.1 ps as those of its layout on
+the RTL before the registered pins, whose scrubber logic is unchanged.
+
+The commit is the one checked out when the unit's run started. The RTL is the same at every commit
+in the table. The later commits change only the flow
+configuration, the check script and the documents.
+
+The next-hop unit reached detailed routing at its second attempt (the first was stopped in
+floorplanning to free the machine for smaller units). After the clock tree its worst setup slack
+was +894.0 ps at WC with estimated parasitics, and hold repair inserted 3,183 buffers. Its clock
+tree has about 430 ps of insertion delay to the wrapper registers, against the 100 ps of source
+latency that the SDC gives the neighbour. We expect most of these buffers to sit on port inputs for
+that reason, but their places were not examined. The SDC figure was not changed, because it stands
+for the neighbour and not for this unit.
+
+These units were not laid out to the end:
+
+- ``uaru_nexthop``, stopped in detailed routing at the deadline of the run.
+- ``uaru_key_intake``, stopped in detailed placement at the same deadline.
+- ``uaru_host_if``, not started for lack of time. Its synthesis now passes the memory check.
+- ``uaru_stats``, ``uaru_fabric``, ``uaru_acl_walk``, ``uaru_route_engine``, ``uaru_acl_leaf`` and
+  ``uaru_route_lookup``, not started because they are above 40,000 cells and have been neither
+  split nor reduced.
+
 Earlier runs
 ~~~~~~~~~~~~
 
@@ -371,32 +578,6 @@ In the small ``uaru_top`` all 128 failing endpoints are the ``partial_s2`` flops
 placement. A unit path from an input to an output is timed with both port budgets, which is harsher than
 the same path inside ``uaru_top``.
 
-Layout
-~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (small build)
-     - Result
-   * - ``uaru_result_out``
-     - Passed: every net routed, no router DRC violation, worst setup slack +1,116.1 ps (WC) and
-       +1,290.2 ps (BC), worst hold slack +14.9 ps (WC) and +14.2 ps (BC), 139 hold buffers
-   * - ``uaru_key_intake`` (with the CRC change)
-     - Clock tree done with no setup violation and 269 hold buffers, detailed routing not finished when
-       this note was written
-   * - ``uaru_nexthop``
-     - Clock tree done with no setup violation and 942 hold buffers, detailed routing not finished when
-       this note was written
-   * - ``uaru_scrub`` (RTL before the registered pins, whose scrubber logic is unchanged)
-     - Passed: every net routed, no router DRC violation, worst setup slack +1,042.2 ps (WC) and
-       +1,290.7 ps (BC), worst hold slack +13.1 ps (WC) and +18.9 ps (BC)
-   * - ``uaru_host_if``
-     - Stopped in synthesis at the flow's memory check (the mask ROM above), on the RTL before the
-       fix
-   * - ``uaru_fabric``, ``uaru_route_engine``, ``uaru_route_lookup``, ``uaru_mem_inject``
-     - Not run to the end
-
 Reset from X
 ~~~~~~~~~~~~
 
@@ -429,10 +610,9 @@ Not run
 
 - A layout of ``uaru_top`` as a whole, because the small build has 240,000 cells and the machine has
   24 GB. The units were laid out instead, and the glue in ``uaru_top`` was not.
-- The layouts of ``uaru_fabric``, ``uaru_host_if``, ``uaru_route_engine`` and ``uaru_route_lookup``, and
-  the end of the key intake and next-hop layouts.
+- The layouts listed as not run under "Layout of the units".
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
 - A top-level test on the synthesized netlist. Only the reset check above was simulated.
-- ``make synth`` after the init register change of the memory wrapper, and ``make pnr`` on any of
-  the current RTL.
+- ``make synth`` after the init register change of the memory wrapper, and ``make pnr`` as one run
+  over the whole unit list with the gate-level part.

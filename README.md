@@ -102,8 +102,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Host table fill, small build | 64K routes at full size without TABLE_FULL | first TABLE_FULL at 499 of 512 slots; 65,536 routes at full size in the model of the search only | `make test` (`dv/unit/cuckoo`, `dv/model/tests/test_route_tables.py`) |
 | Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | not measured on this RTL; the last figure, -6,141.1 ps, is from RTL without the registered macro pins and without the host table, long-prefix table, ACL, counters and scrubber | `make synth` |
 | Worst setup slack of single units at full size, before placement | 0 ps or more | next hop +950.0 ps, result FIFO +1,578.0 ps, ACL walker +942.3 ps, ACL leaf matcher +1,074.6 ps, long-prefix table +1,042.2 ps (364,011 cells, first wrapper version) | flow `synth` with `UARU_UNIT` |
-| Layout of `uaru_scrub`, small build | routed, no DRC, no negative slack | passed, setup +1,042.2 ps and hold +13.1 ps at WC, +1,290.7 ps and +18.9 ps at BC | `make pnr PNR_UNITS=uaru_scrub` |
-| Layout of `uaru_result_out`, small build | routed, no DRC, no negative slack | passed, setup +1,116 ps, hold +15 ps at WC (RTL before the registered pins) | `make pnr` |
+| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd` and `uaru_mem_inject` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); the other nine units not finished (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | at least 98.2 % line and 97.2 % branch, the lowest unit being the scrubber at 89.5 % branch (RTL before the registered pins, 74 of the suite's 91 simulations: all 47 top-level and 27 unit; the run was stopped before the rest) | `make coverage` |
 | Cover points of the verification plan | every one hit | 59 of 60 in that run, `c_cpl_exists` missed; the smoke test now adds a loaded route again and checks EXISTS, which has not been through a coverage run | `make coverage` |
 | CI wall time on 8 cores | about 30 min, and below 120 min on 2 cores | not measured: the one run shared the machine at a load average of 35 to 80 (see known issues) | `.ci/run` |
@@ -118,12 +117,13 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   at full size on the new wrappers meets 2,500 ps before placement (see the table above). The whole
   block has not been through `make synth` on this RTL, and neither have `uaru_route_lookup` and
   `uaru_stats` after the final wrapper change.
-- `make pnr` has completed only `uaru_scrub` and `uaru_result_out`, the second on earlier RTL. The
-  units that hold memories have not been laid out on the registered-pin wrappers, `uaru_host_if` and
-  `uaru_key_intake` need their profile ports packed before a unit build passes the flow's memory
-  check, and neither the gate-level test nor the reset check from X has been run on the current
-  netlist. The small `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last
-  check.
+- `make pnr` has not passed. Five units passed their layouts, `uaru_nexthop` and `uaru_key_intake`
+  were stopped before the end of routing and `uaru_host_if` was not started. Six units are above
+  40,000 cells at the small build (`uaru_stats`, `uaru_fabric`, `uaru_acl_walk`,
+  `uaru_route_engine`, `uaru_acl_leaf` and `uaru_route_lookup`) and have been neither split nor
+  laid out at a reduced size. Neither the
+  gate-level test nor the reset check from X has been run on the current netlist, and the small
+  `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last check.
 - `test_top_hostlp::test_hostlp[test_hostlp_repair]` fails and is marked as an expected failure: its
   own model subclass and the reference model disagree on when a repaired long-prefix entry matches
   again. The repair itself is checked by `test_unit_fault[long_prefix_errors]` and `dv/unit/hostlp`.
