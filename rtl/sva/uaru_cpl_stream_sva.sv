@@ -18,7 +18,9 @@ module uaru_cpl_stream_sva
     input logic                     read_reserved_q,
     input logic                     pop,
     input logic                     cpl_seq_slot_free,
-    input logic                     cpl_seq_read_free
+    input logic                     cpl_seq_read_free,
+    input logic                     m_cpl_axis_tvalid,
+    input logic                     m_cpl_axis_tlast
 );
 
   // Lint sees the reset as both synchronous and asynchronous once it
@@ -32,6 +34,9 @@ module uaru_cpl_stream_sva
     seq_cpl_reserve_read |-> cpl_seq_read_free && seq_cpl_reserve);
   assert property (@(posedge clk) disable iff (!rst_n) seq_cpl_push |-> used_q < reserved_q);
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> used_q != '0);
+
+  // The header array is not reset, so tlast must stay low while tvalid is low
+  assert property (@(posedge clk) disable iff (!rst_n) m_cpl_axis_tlast |-> m_cpl_axis_tvalid);
 
   // A read completion with data beats always owns the read buffer
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -57,5 +62,7 @@ bind uaru_cpl_stream uaru_cpl_stream_sva #(
     .read_reserved_q     (read_reserved_q),
     .pop                 (pop),
     .cpl_seq_slot_free   (cpl_seq_slot_free),
-    .cpl_seq_read_free   (cpl_seq_read_free)
+    .cpl_seq_read_free   (cpl_seq_read_free),
+    .m_cpl_axis_tvalid   (m_cpl_axis_tvalid),
+    .m_cpl_axis_tlast    (m_cpl_axis_tlast)
 );
