@@ -14,9 +14,10 @@ MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 # Wall-clock limit per mutant run in seconds. A run that hits it fails, so it is set for a machine
 # that also runs the suite, where one unit build can take several minutes.
 MUTANT_TIMEOUT ?= 2400
-PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 dv
+# The gate-level test needs a synthesized netlist, so it runs from make pnr only
+PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 --ignore=dv/gate dv
 
-.PHONY: all ci lint elab test coverage mutants venv model formal synth pnr clean
+.PHONY: all ci lint elab test coverage mutants venv model formal synth pnr gate clean
 
 all: ci
 
@@ -124,6 +125,14 @@ pnr:
 	  dv/models/*.sv syn/uaru_gate_reset_tb.sv
 	vvp -n build/syn/gate_reset.vvp | tee build/syn/gate_reset.log
 	grep -q '^PASS' build/syn/gate_reset.log
+	$(MAKE) --no-print-directory gate GATE_NETLIST=build/syn/results/asap7/uaru/small/1_2_yosys.v
+
+# One top-level cocotb test on a synthesized netlist of the small uaru_top in Icarus
+GATE_NETLIST ?= build/syn/results/asap7/uaru/small/1_2_yosys.v
+
+gate: venv
+	@test -f "$(GATE_NETLIST)" || { echo "netlist $(GATE_NETLIST) is missing"; exit 1; }
+	UARU_NETLIST=$(abspath $(GATE_NETLIST)) $(PYTHON) -m pytest -q dv/gate/test_gate.py
 
 clean:
 	rm -rf build

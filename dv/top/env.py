@@ -27,6 +27,7 @@ from scoreboard import Scoreboard
 from uaru_model import UaruModel, consts
 
 CLOCK_PERIOD_PS = 2500
+UNKNOWN_AS_ZERO = str.maketrans("xzXZuUwWlLhH-", "0000000000110")
 INIT_LIMIT = {"full": 140_000, "small": 4_000}
 
 
@@ -228,9 +229,20 @@ class UaruEnv:
             read = handle._handle.get_signal_val_binstr
             return lambda: read() == "1"
 
+        # A data beat with unknown bits is an error, which only a four-state simulator can show
         def word(handle):
             read = handle._handle.get_signal_val_binstr
-            return lambda: int(read().replace("x", "0").replace("z", "0").replace("X", "0").replace("Z", "0"), 2)
+            name = handle._name
+
+            def value():
+                text = read()
+                try:
+                    return int(text, 2)
+                except ValueError:
+                    self.sb.error(f"cycle {self.cycle}: {name} has unknown bits")
+                    return int(text.translate(UNKNOWN_AS_ZERO), 2)
+
+            return value
 
         res_valid, cpl_valid = dut.m_result_axis_tvalid, dut.m_cpl_axis_tvalid
         key_valid, cmd_valid = dut.s_key_axis_tvalid, dut.s_cmd_axis_tvalid
