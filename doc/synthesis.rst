@@ -70,7 +70,19 @@ tree, routing and extraction) and then checks it with ``syn/pnr_check.tcl``: no 
 no violation in the router DRC report, and no negative setup or hold slack at WC or BC with the
 extracted parasitics. A missing report counts as a failure. It then simulates the synthesized small
 netlist from X in Icarus (``syn/uaru_gate_reset_tb.sv``, with the macro models of ``dv/models``) and
-requires every control output to be known in the 200 cycles after reset. Both targets run outside CI.
+requires every control output to be known in the 200 cycles after reset. Last, it calls ``make gate``
+on the same netlist. Both targets run outside CI.
+
+``make gate`` runs one top-level cocotb test on a synthesized netlist in Icarus
+(``dv/gate/test_gate.py``, netlist path in ``GATE_NETLIST``), with the same environment, scoreboard
+and reference model as the top-level tests. After init it loads 8 next hops, one ECMP group of 3
+members and 10 routes (IPv4 from /0 to /24, an IPv4 /32 host route, an ECMP route, IPv6 /32, /48 and
+/0, and an IPv6 /128 host route, in VRFs 0 and 5). It then sends 300 keys of both families, the first
+100 with the result port always ready and the rest with the port ready in 60 % of the cycles, and
+checks every result and completion against the model, the exact latency of the keys that saw no
+stall, the key and command counters, and that no control output is unknown in any cycle after
+reset. A data beat with an unknown bit is an error. The test fails when the netlist or the cell
+models are missing. It is not part of ``make test``.
 
 The whole design is laid out unit by unit because the small build is still far above 40,000 cells: the
 logic and the flop arrays do not shrink with the tables, only the number of macro tiles does. The glue
@@ -400,12 +412,28 @@ Layout
 Reset from X
 ~~~~~~~~~~~~
 
-The small ``uaru_top`` netlist was simulated in Icarus from X with the ASAP7 RVT cell
-models and the macro models. Every control output is known from the first cycle after reset except
-``m_cpl_axis_tlast``, which stays X for all 200 cycles, so the check fails. The port drives it from
-``head.beats`` of the completion header array in ``uaru_cpl_stream``, which is not reset. It is
-harmless on the wire while ``m_cpl_axis_tvalid`` is low, but the requirement covers every control
-output.
+The small ``uaru_top`` netlist was simulated in Icarus from X with the ASAP7 RVT cell models and the
+macro models. On the RTL of that run every control output was known from the first cycle after reset
+except ``m_cpl_axis_tlast``, which stayed X for all 200 cycles, so the check failed. The port was
+driven from ``head.beats`` of the completion header array in ``uaru_cpl_stream``, which is not reset.
+The RTL now drives it as ``m_cpl_axis_tvalid && head_last``, and the bound checker of
+``uaru_cpl_stream`` asserts that ``tlast`` is never high while ``tvalid`` is low. With the old
+assignment planted in a copy, ``dv/unit/host`` (small build) fails on that assertion in three of its
+four tests.
+
+The small netlist of the current RTL has not been through the check yet. Its synthesis was started
+twice. The first run was stopped by the kernel's out-of-memory killer after 53 minutes (4 GB for
+Yosys on a machine shared with other builds), and the second was still in ABC mapping after
+75 minutes when this note was written.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gate`` (see Running it) has not run on a netlist yet, because the small synthesis above did
+not finish in time. The same cocotb module was run once on the RTL in Verilator to check the test
+itself: init took 2,057 cycles, the 22 commands 883 cycles and the 300 keys 560 cycles, 3,528 cycles
+in all, with every result and completion equal to the model's, 101 keys at the exact latency of 56
+and 199 keys stalled by the result port. That run is not a gate-level result.
 
 RTL changes made
 ~~~~~~~~~~~~~~~~
@@ -421,8 +449,8 @@ RTL changes made
   difference, and both are affine in the message, so they are equal.
 - ``uaru_secded_enc`` and ``uaru_secded_dec``: the ``localparam`` change above (elaboration time only,
   no change in logic).
-- ``uaru_cpl_stream``: drive ``m_cpl_axis_tlast`` as ``m_cpl_axis_tvalid && head_last``, or reset the
-  ``beats`` field of the header array, so that the output is known out of reset.
+- ``uaru_cpl_stream``: ``m_cpl_axis_tlast`` is driven as ``m_cpl_axis_tvalid && head_last``, so that
+  the output is known out of reset although the header array is not reset.
 
 Not run
 ~~~~~~~
@@ -433,6 +461,7 @@ Not run
   the end of the key intake and next-hop layouts.
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
-- A top-level test on the synthesized netlist. Only the reset check above was simulated.
+- The reset check from X and the gate-level test on the netlist of the current RTL, because its
+  small synthesis did not finish in time (see Reset from X).
 - ``make synth`` after the init register change of the memory wrapper, and ``make pnr`` on any of
   the current RTL.

@@ -81,7 +81,8 @@ without coverage. Both use one pytest worker per core (`JOBS=n` to change it), a
 | `make formal` | SymbiYosys proofs of ordering, result path, ready, reclaim queue, allocator and counter forwarding | yes |
 | `make model` | Murphi models of the update protocol (needs the `rumur` package) | no |
 | `make synth` | Full-size synthesis on ASAP7 with a timing report | no |
-| `make pnr` | Unit-by-unit layout of the small build and a gate-level reset check | no |
+| `make pnr` | Unit-by-unit layout of the small build, a gate-level reset check and `make gate` | no |
+| `make gate` | One top-level cocotb test on the synthesized small netlist in Icarus | no |
 
 Documents: `doc/interface.rst` (specification), `doc/architecture.rst` (design),
 `doc/update_protocol.rst` (update protocol and its models), `doc/verification.rst` (test plan),
@@ -121,9 +122,10 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 - `make pnr` has completed only `uaru_scrub` and `uaru_result_out`, the second on earlier RTL. The
   units that hold memories have not been laid out on the registered-pin wrappers, `uaru_host_if` and
   `uaru_key_intake` need their profile ports packed before a unit build passes the flow's memory
-  check, and neither the gate-level test nor the reset check from X has been run on the current
-  netlist. The small `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last
-  check.
+  check, and neither the gate-level test (`make gate`) nor the reset check from X has been run on
+  the current netlist, because its small synthesis has not finished on the shared machine. The
+  small `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last check, which the
+  RTL has since fixed.
 - `test_top_hostlp::test_hostlp[test_hostlp_repair]` fails and is marked as an expected failure: its
   own model subclass and the reference model disagree on when a repaired long-prefix entry matches
   again. The repair itself is checked by `test_unit_fault[long_prefix_errors]` and `dv/unit/hostlp`.
