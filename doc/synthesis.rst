@@ -421,19 +421,33 @@ The RTL now drives it as ``m_cpl_axis_tvalid && head_last``, and the bound check
 assignment planted in a copy, ``dv/unit/host`` (small build) fails on that assertion in three of its
 four tests.
 
-The small netlist of the current RTL has not been through the check yet. Its synthesis was started
-twice. The first run was stopped by the kernel's out-of-memory killer after 53 minutes (4 GB for
-Yosys on a machine shared with other builds), and the second was still in ABC mapping after
-75 minutes when this note was written.
+The small netlist of the current RTL passes the check: every control output is known in all 200
+cycles after reset. The check was run with the last lines of ``make pnr`` (``iverilog -g2012`` and
+``vvp``) and took 267 s of wall time, most of it in the Icarus compile. The unit layouts that
+``make pnr`` runs first were not run here.
+
+The netlist came from the flow's ``synth`` step with ``UARU_SIZE=small``. It has 696,741 standard
+cells and 202 macros (75 fakeram7_128x64, 48 fakeram7_64x28, 32 fakeregfile_128x64, 30
+fakeram7_256x32, 13 fakeram7_256x256, 2 fakeram7_2048x39 and 2 fakeregfile_64x64), with a chip area of
+190,843 um2 in the flow's report. It is almost three times the 240,731 cells of the small build in
+the Size table, which was synthesized from an earlier state of the RTL (see Earlier runs). Yosys
+took 1 h 3 min of wall time on the shared machine. A first run was stopped by the kernel's
+out-of-memory killer after 53 minutes (4 GB for Yosys while other builds filled the 24 GB).
 
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gate`` (see Running it) has not run on a netlist yet, because the small synthesis above did
-not finish in time. The same cocotb module was run once on the RTL in Verilator to check the test
-itself: init took 2,057 cycles, the 22 commands 883 cycles and the 300 keys 560 cycles, 3,528 cycles
-in all, with every result and completion equal to the model's, 101 keys at the exact latency of 56
-and 199 keys stalled by the result port. That run is not a gate-level result.
+``make gate`` (see Running it) was started on the netlist above and has no result yet. The Icarus
+compile took about 2 minutes and 5.5 GB. The simulation was stopped after 767 s of wall time at
+4,801 ns (1,920 cycles, about 2.5 cycles per second on the shared machine), before the end of init,
+so the test counts as not passed. A first attempt, started beside the reset check, was stopped
+during its compile because the two compiles together left less than 1 GB of free memory.
+
+The same cocotb module was run once on the RTL in Verilator to check the test itself: init took
+2,057 cycles, the 22 commands 883 cycles and the 300 keys 560 cycles, 3,528 cycles in all, with every
+result and completion equal to the model's, 101 keys at the exact latency of 56 and 199 keys stalled
+by the result port. That run is not a gate-level result. At the gate-level speed above, the whole
+test needs roughly 25 minutes of simulation after the compile.
 
 RTL changes made
 ~~~~~~~~~~~~~~~~
@@ -461,7 +475,8 @@ Not run
   the end of the key intake and next-hop layouts.
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
-- The reset check from X and the gate-level test on the netlist of the current RTL, because its
-  small synthesis did not finish in time (see Reset from X).
+- The gate-level test to its end (see Gate-level test), so the requirement that the synthesized
+  netlist passes one top-level test is not yet met.
+- The unit layouts of ``make pnr`` before the reset check.
 - ``make synth`` after the init register change of the memory wrapper, and ``make pnr`` on any of
   the current RTL.

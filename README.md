@@ -103,6 +103,8 @@ All figures below come from the runs of this release unless the row says otherwi
 | Host table fill, small build | 64K routes at full size without TABLE_FULL | first TABLE_FULL at 499 of 512 slots; 65,536 routes at full size in the model of the search only | `make test` (`dv/unit/cuckoo`, `dv/model/tests/test_route_tables.py`) |
 | Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | not measured on this RTL; the last figure, -6,141.1 ps, is from RTL without the registered macro pins and without the host table, long-prefix table, ACL, counters and scrubber | `make synth` |
 | Worst setup slack of single units at full size, before placement | 0 ps or more | next hop +950.0 ps, result FIFO +1,578.0 ps, ACL walker +942.3 ps, ACL leaf matcher +1,074.6 ps, long-prefix table +1,042.2 ps (364,011 cells, first wrapper version) | flow `synth` with `UARU_UNIT` |
+| Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles | `make pnr` (last step before `make gate`) |
+| One top-level test on the small netlist in Icarus | passes | not run to its end (stopped at 1,920 of about 3,530 cycles, before the end of init) | `make gate` |
 | Layout of `uaru_scrub`, small build | routed, no DRC, no negative slack | passed, setup +1,042.2 ps and hold +13.1 ps at WC, +1,290.7 ps and +18.9 ps at BC | `make pnr PNR_UNITS=uaru_scrub` |
 | Layout of `uaru_result_out`, small build | routed, no DRC, no negative slack | passed, setup +1,116 ps, hold +15 ps at WC (RTL before the registered pins) | `make pnr` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | at least 98.2 % line and 97.2 % branch, the lowest unit being the scrubber at 89.5 % branch (RTL before the registered pins, 74 of the suite's 91 simulations: all 47 top-level and 27 unit; the run was stopped before the rest) | `make coverage` |
@@ -122,10 +124,9 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 - `make pnr` has completed only `uaru_scrub` and `uaru_result_out`, the second on earlier RTL. The
   units that hold memories have not been laid out on the registered-pin wrappers, `uaru_host_if` and
   `uaru_key_intake` need their profile ports packed before a unit build passes the flow's memory
-  check, and neither the gate-level test (`make gate`) nor the reset check from X has been run on
-  the current netlist, because its small synthesis has not finished on the shared machine. The
-  small `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last check, which the
-  RTL has since fixed.
+  check. The small `uaru_top` netlist of the current RTL (696,741 cells) passes the reset check from
+  X, but the gate-level test (`make gate`) has not run to its end on it: the Icarus simulation
+  was stopped after 13 minutes at 1,920 cycles, before the end of init.
 - `test_top_hostlp::test_hostlp[test_hostlp_repair]` fails and is marked as an expected failure: its
   own model subclass and the reference model disagree on when a repaired long-prefix entry matches
   again. The repair itself is checked by `test_unit_fault[long_prefix_errors]` and `dv/unit/hostlp`.
