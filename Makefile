@@ -18,9 +18,10 @@ MUTANT_TIMEOUT ?= 2400
 # make ci drops the runs of each named test without a mutant, because the suite beside it runs
 # every one of those tests on the same sources and fails the CI run if one fails
 MUTANT_ARGS ?=
-PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 -m "not long" dv
+# The gate-level test needs a synthesized netlist, so it runs from make pnr only
+PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 -m "not long" --ignore=dv/gate dv
 
-.PHONY: all ci lint elab test coverage mutants venv model formal synth pnr hostfill clean
+.PHONY: all ci lint elab test coverage mutants venv model formal synth pnr gate hostfill clean
 
 all: ci
 
@@ -162,6 +163,14 @@ pnr:
 	  dv/models/*.sv syn/uaru_gate_reset_tb.sv
 	vvp -n build/syn/gate_reset.vvp | tee build/syn/gate_reset.log
 	grep -q '^PASS' build/syn/gate_reset.log
+	$(MAKE) --no-print-directory gate GATE_NETLIST=build/syn/results/asap7/uaru/small/1_2_yosys.v
+
+# One top-level cocotb test on a synthesized netlist of the small uaru_top in Icarus
+GATE_NETLIST ?= build/syn/results/asap7/uaru/small/1_2_yosys.v
+
+gate: venv
+	@test -f "$(GATE_NETLIST)" || { echo "netlist $(GATE_NETLIST) is missing"; exit 1; }
+	UARU_NETLIST=$(abspath $(GATE_NETLIST)) $(PYTHON) -m pytest -q dv/gate/test_gate.py
 
 clean:
 	rm -rf build

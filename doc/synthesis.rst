@@ -102,7 +102,19 @@ an instance of an unknown master class and a slack with no constrained path behi
 
 After the units, ``make pnr`` simulates the synthesized small netlist from X in Icarus
 (``syn/uaru_gate_reset_tb.sv``, with the macro models of ``dv/models``) and requires every control
-output to be known in the 200 cycles after reset. Both targets run outside CI.
+output to be known in the 200 cycles after reset, and last it calls ``make gate`` on the same
+netlist. Both targets run outside CI.
+
+``make gate`` runs one top-level cocotb test on a synthesized netlist in Icarus
+(``dv/gate/test_gate.py``, netlist path in ``GATE_NETLIST``), with the same environment, scoreboard
+and reference model as the top-level tests. After init it loads 8 next hops, one ECMP group of 3
+members and 10 routes (IPv4 from /0 to /24, an IPv4 /32 host route, an ECMP route, IPv6 /32, /48 and
+/0, and an IPv6 /128 host route, in VRFs 0 and 5). It then sends 300 keys of both families, the first
+100 with the result port always ready and the rest with the port ready in 60 % of the cycles, and
+checks every result and completion against the model, the exact latency of the keys that saw no
+stall, the key and command counters, and that no control output is unknown in any cycle after
+reset. A data beat with an unknown bit is an error. The test fails when the netlist or the cell
+models are missing. It is not part of ``make test``.
 
 The whole design is laid out unit by unit because the small build is far above 40,000 cells: the
 logic and the flop arrays do not shrink with the tables, only the number of macro tiles does. The glue
@@ -581,12 +593,42 @@ the same path inside ``uaru_top``.
 Reset from X
 ~~~~~~~~~~~~
 
-The small ``uaru_top`` netlist was simulated in Icarus from X with the ASAP7 RVT cell
-models and the macro models. Every control output is known from the first cycle after reset except
-``m_cpl_axis_tlast``, which stays X for all 200 cycles, so the check fails. The port drives it from
-``head.beats`` of the completion header array in ``uaru_cpl_stream``, which is not reset. It is
-harmless on the wire while ``m_cpl_axis_tvalid`` is low, but the requirement covers every control
-output.
+The small ``uaru_top`` netlist was simulated in Icarus from X with the ASAP7 RVT cell models and the
+macro models. On the RTL of that run every control output was known from the first cycle after reset
+except ``m_cpl_axis_tlast``, which stayed X for all 200 cycles, so the check failed. The port was
+driven from ``head.beats`` of the completion header array in ``uaru_cpl_stream``, which is not reset.
+The RTL now drives it as ``m_cpl_axis_tvalid && head_last``, and the bound checker of
+``uaru_cpl_stream`` asserts that ``tlast`` is never high while ``tvalid`` is low. With the old
+assignment planted in a copy, ``dv/unit/host`` (small build) fails on that assertion in three of its
+four tests.
+
+The small netlist of the current RTL passes the check: every control output is known in all 200
+cycles after reset. The check was run with the last lines of ``make pnr`` (``iverilog -g2012`` and
+``vvp``) and took 267 s of wall time, most of it in the Icarus compile. The unit layouts that
+``make pnr`` runs first were not run here.
+
+The netlist came from the flow's ``synth`` step with ``UARU_SIZE=small``. It has 696,741 standard
+cells and 202 macros (75 fakeram7_128x64, 48 fakeram7_64x28, 32 fakeregfile_128x64, 30
+fakeram7_256x32, 13 fakeram7_256x256, 2 fakeram7_2048x39 and 2 fakeregfile_64x64), with a chip area of
+190,843 um2 in the flow's report. It is almost three times the 240,731 cells of the small build in
+the Size table, which was synthesized from an earlier state of the RTL (see Earlier runs). Yosys
+took 1 h 3 min of wall time on the shared machine. A first run was stopped by the kernel's
+out-of-memory killer after 53 minutes (4 GB for Yosys while other builds filled the 24 GB).
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gate`` (see Running it) was started on the netlist above and has no result yet. The Icarus
+compile took about 2 minutes and 5.5 GB. The simulation was stopped after 767 s of wall time at
+4,801 ns (1,920 cycles, about 2.5 cycles per second on the shared machine), before the end of init,
+so the test counts as not passed. A first attempt, started beside the reset check, was stopped
+during its compile because the two compiles together left less than 1 GB of free memory.
+
+The same cocotb module was run once on the RTL in Verilator to check the test itself: init took
+2,057 cycles, the 22 commands 883 cycles and the 300 keys 560 cycles, 3,528 cycles in all, with every
+result and completion equal to the model's, 101 keys at the exact latency of 56 and 199 keys stalled
+by the result port. That run is not a gate-level result. At the gate-level speed above, the whole
+test needs roughly 25 minutes of simulation after the compile.
 
 RTL changes made
 ~~~~~~~~~~~~~~~~
@@ -602,8 +644,8 @@ RTL changes made
   difference, and both are affine in the message, so they are equal.
 - ``uaru_secded_enc`` and ``uaru_secded_dec``: the ``localparam`` change above (elaboration time only,
   no change in logic).
-- ``uaru_cpl_stream``: drive ``m_cpl_axis_tlast`` as ``m_cpl_axis_tvalid && head_last``, or reset the
-  ``beats`` field of the header array, so that the output is known out of reset.
+- ``uaru_cpl_stream``: ``m_cpl_axis_tlast`` is driven as ``m_cpl_axis_tvalid && head_last``, so that
+  the output is known out of reset although the header array is not reset.
 
 Not run
 ~~~~~~~
@@ -613,6 +655,6 @@ Not run
 - The layouts listed as not run under "Layout of the units".
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
-- A top-level test on the synthesized netlist. Only the reset check above was simulated.
-- ``make synth`` after the init register change of the memory wrapper, and ``make pnr`` as one run
-  over the whole unit list with the gate-level part.
+- The gate-level test to its end (see Gate-level test), so the requirement that the synthesized
+  netlist passes one top-level test is not yet met.
+- ``make pnr`` as one run over the whole unit list with the gate-level part.

@@ -86,7 +86,8 @@ mutants run `JOBS/2` copies at a time (`MUTANT_JOBS=n`).
 | `make hostfill` | Host table fill at full size in the route engine's testbench: insert time at 50 % and 90 % load, and 65,536 routes into the empty table | no |
 | `make model` | Murphi models of the update protocol (needs the `rumur` package) | no |
 | `make synth` | Full-size synthesis on ASAP7 with a timing report | no |
-| `make pnr` | Unit-by-unit layout of the small build and a gate-level reset check | no |
+| `make pnr` | Unit-by-unit layout of the small build, a gate-level reset check and `make gate` | no |
+| `make gate` | One top-level cocotb test on the synthesized small netlist in Icarus | no |
 
 Documents: `doc/interface.rst` (specification), `doc/architecture.rst` (design),
 `doc/update_protocol.rst` (update protocol and its models), `doc/verification.rst` (test plan),
@@ -110,6 +111,8 @@ All figures below come from the runs of this release unless the row says otherwi
 | Host insert time at 90 % load, full size, last 1,024 inserts to 88,474 routes | use case 2 averages at most 1,600 clocks per update | 336.7 clocks average, worst 2,407 (49 bucket reads), 691 moves, no TABLE_FULL | `make hostfill` (`test_near_full`) |
 | Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | not measured on this RTL; the last figure, -6,141.1 ps, is from RTL without the registered macro pins and without the host table, long-prefix table, ACL, counters and scrubber | `make synth` |
 | Worst setup slack of single units at full size, before placement | 0 ps or more | next hop +950.0 ps, result FIFO +1,578.0 ps, ACL walker +942.3 ps, ACL leaf matcher +1,074.6 ps, long-prefix table +1,042.2 ps (364,011 cells, first wrapper version) | flow `synth` with `UARU_UNIT` |
+| Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles | `make pnr` (last step before `make gate`) |
+| One top-level test on the small netlist in Icarus | passes | not run to its end (stopped at 1,920 of about 3,530 cycles, before the end of init) | `make gate` |
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd` and `uaru_mem_inject` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); the other nine units not finished (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,059 of 1,064) and 97.9 % branch (1,402 of 1,432) over all 165 tests and 92 simulations; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.8 % or more | `make coverage` |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` |
@@ -137,9 +140,10 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   were stopped before the end of routing and `uaru_host_if` was not started. Six units are above
   40,000 cells at the small build (`uaru_stats`, `uaru_fabric`, `uaru_acl_walk`,
   `uaru_route_engine`, `uaru_acl_leaf` and `uaru_route_lookup`) and have been neither split nor
-  laid out at a reduced size. Neither the
-  gate-level test nor the reset check from X has been run on the current netlist, and the small
-  `uaru_top` netlist left `m_cpl_axis_tlast` unknown after reset in the last check.
+  laid out at a reduced size. The small
+  `uaru_top` netlist of the current RTL (696,741 cells) passes the reset check from X, but the
+  gate-level test (`make gate`) has not run to its end on it: the Icarus simulation was stopped
+  after 13 minutes at 1,920 cycles, before the end of init.
 - Near full load one host insert waits for many bubbles, because every bucket read of the search
   takes one. At 90 % load the worst of 1,024 inserts took 2,407 clocks with 49 bucket reads, while
   the average was 336.7 clocks, within the specification's average of 1,600.
