@@ -35,7 +35,7 @@ module uaru_result_path_formal
   // ---------------------------------------------------------------------------
   // Profiles and key fields do not reach the credits or the FIFO, so they
   // are tied off. Stages 1 to 53 of the other units are a delay line here.
-  profile_t                   csr_intake_profile        [NumProfile];
+  profile_t [NumProfile-1:0]  csr_intake_profile;
   logic                       s_key_axis_tready;
   logic                       output_intake_release;
   logic                       m_result_axis_tvalid;
@@ -44,9 +44,7 @@ module uaru_result_path_formal
   logic                       nexthop_output_valid_s53;
   result_t                    nexthop_output_result_s53;
 
-  always_comb begin
-    for (int p = 0; p < NumProfile; p++) csr_intake_profile[p] = '0;
-  end
+  assign csr_intake_profile = '0;
 
   uaru_key_intake u_key_intake (
       .clk                     (clk),
