@@ -618,11 +618,14 @@ out-of-memory killer after 53 minutes (4 GB for Yosys while other builds filled 
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gate`` (see Running it) was started on the netlist above and has no result yet. The Icarus
-compile took about 2 minutes and 5.5 GB. The simulation was stopped after 767 s of wall time at
-4,801 ns (1,920 cycles, about 2.5 cycles per second on the shared machine), before the end of init,
-so the test counts as not passed. A first attempt, started beside the reset check, was stopped
-during its compile because the two compiles together left less than 1 GB of free memory.
+``make gate`` (see Running it) was run on the netlist above and fails. The Icarus compile took
+about 2 minutes and 5.5 GB, and the simulation ran at about 4.7 ns of simulated time per second. Init
+ended after 2,057 cycles, as in the RTL. At 6,027.5 ns, 344 cycles after init and during the first
+route commands, the AXI4-Stream monitor of cocotbext-axi read X on a ``tvalid`` and the test stopped
+with that error after 24 minutes of wall time. The signal behind it has not been traced. It may be a
+flop or macro output without a known value that reaches control logic, which Verilator's two-state
+simulation cannot show, or pessimism of the cell models in Icarus; either way the requirement that
+the netlist passes one top-level test is not met. An earlier attempt was stopped at 1,920 cycles.
 
 The same cocotb module was run once on the RTL in Verilator to check the test itself: init took
 2,057 cycles, the 22 commands 883 cycles and the 300 keys 560 cycles, 3,528 cycles in all, with every
@@ -655,6 +658,6 @@ Not run
 - The layouts listed as not run under "Layout of the units".
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
-- The gate-level test to its end (see Gate-level test), so the requirement that the synthesized
+- A passing gate-level test (see Gate-level test), so the requirement that the synthesized
   netlist passes one top-level test is not yet met.
 - ``make pnr`` as one run over the whole unit list with the gate-level part.

@@ -112,7 +112,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | not measured on this RTL; the last figure, -6,141.1 ps, is from RTL without the registered macro pins and without the host table, long-prefix table, ACL, counters and scrubber | `make synth` |
 | Worst setup slack of single units at full size, before placement | 0 ps or more | next hop +950.0 ps, result FIFO +1,578.0 ps, ACL walker +942.3 ps, ACL leaf matcher +1,074.6 ps, long-prefix table +1,042.2 ps (364,011 cells, first wrapper version) | flow `synth` with `UARU_UNIT` |
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles | `make pnr` (last step before `make gate`) |
-| One top-level test on the small netlist in Icarus | passes | not run to its end (stopped at 1,920 of about 3,530 cycles, before the end of init) | `make gate` |
+| One top-level test on the small netlist in Icarus | passes | fails: init ends after 2,057 cycles as in the RTL, and 344 cycles later, during the first route commands, an AXI4-Stream `tvalid` reads X at the testbench (netlist of commit 9395878) | `make gate` |
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd` and `uaru_mem_inject` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); the other nine units not finished (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,059 of 1,064) and 97.9 % branch (1,402 of 1,432) over all 165 tests and 92 simulations; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.8 % or more | `make coverage` |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` |
@@ -141,9 +141,11 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   40,000 cells at the small build (`uaru_stats`, `uaru_fabric`, `uaru_acl_walk`,
   `uaru_route_engine`, `uaru_acl_leaf` and `uaru_route_lookup`) and have been neither split nor
   laid out at a reduced size. The small
-  `uaru_top` netlist of the current RTL (696,741 cells) passes the reset check from X, but the
-  gate-level test (`make gate`) has not run to its end on it: the Icarus simulation was stopped
-  after 13 minutes at 1,920 cycles, before the end of init.
+  `uaru_top` netlist (696,741 cells, RTL of commit 9395878) passes the reset check from X, but
+  fails the gate-level test (`make gate`): init completes, and 344 cycles later, during the first
+  route commands, an AXI4-Stream `tvalid` seen by the testbench is X. The cause has not been
+  found; it may be a real unknown in control logic that Verilator's two-state simulation hides, or
+  pessimism of the cell models in Icarus.
 - Near full load one host insert waits for many bubbles, because every bucket read of the search
   takes one. At 90 % load the worst of 1,024 inserts took 2,407 clocks with 49 bucket reads, while
   the average was 336.7 clocks, within the specification's average of 1,600.
