@@ -123,6 +123,76 @@ in ``uaru_top`` (reset synchronizer and the OR of the maintenance returns) is no
 Results
 -------
 
+Whole block at full size
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran on the RTL of commit 9395878 with the report script of commit c126e2a. The
+range checks on pointers, the long-prefix repair marks and the packed profile ports came later and
+have not been through it. Yosys took 2 h 24 min of wall time and 7.0 GB on the shared machine. A first
+start of the same run was stopped by the kernel's out-of-memory killer at 54 minutes, while other
+builds filled the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 1,392,602 (196,776.8 um2)
+   * - Macros
+     - 3,337 (5,219,058.3 um2): 1,376 fakeram7_2048x39, 1,922 fakeregfile_128x64, 35
+       fakeram7_128x64, 2 fakeram7_256x256, 2 fakeregfile_64x64
+   * - Total area
+     - 5,415,835.2 um2
+   * - Worst setup slack at WC, 2,500 ps, before placement
+     - +2.0 ps, no negative slack
+
+The worst path starts at the input port ``m_result_axis_tready`` (500 ps input delay) and runs
+through the carry chain of the 64-bit result counter of the CSR block (27 OR cells) into
+``results_q[63]``. It meets by 2 ps, so it will fail after placement unless the handshake is
+registered before the counter. Every other endpoint group has at least +696 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (register data pins)
+     - Worst setup slack
+   * - ``u_route_lookup`` (trie, host table, long-prefix compare)
+     - +696.8 ps
+   * - ``u_scrub``
+     - +739.7 ps
+   * - ``u_key_intake``
+     - +767.7 ps
+   * - ``u_route_engine`` (the buddy allocators are its worst group)
+     - +855.9 ps
+   * - ``u_acl_walk``
+     - +906.2 ps
+   * - ``u_nexthop``
+     - +912.1 ps
+   * - ``u_stats`` (counter banks and their read multiplexers)
+     - +942.9 ps
+   * - ``u_fabric``
+     - +962.1 ps
+   * - ``u_acl_cmd``
+     - +1,140.0 ps
+   * - ``u_acl_leaf`` (lane compares and priority select)
+     - +1,263.3 ps
+   * - ``u_mem_inject``
+     - +1,498.4 ps
+   * - ``u_result_out``
+     - +1,508.4 ps
+   * - ``u_counter_exec``
+     - +1,709.6 ps
+   * - ``u_host_if``
+     - +2.0 ps (the path above)
+
+The macro inputs of every memory meet with at least +1,232 ps: the trie banks from +1,232.5 ps
+(level 8) to +1,383.6 ps (level 11), the 192-tile level-4 bank +1,248.5 ps, the route result
+memory +1,351.3 ps, the host slot banks +1,306.5 ps or more, the long-prefix golden copy
++1,603.8 ps, the ACL lanes +1,323.5 ps or more, the ACL levels +1,449.4 ps or more, the next-hop,
+group and member memories +1,473.4 ps or more, and the 1,536- and 384-tile counter banks +2,026.5
+ps. The report gives one line per memory and per unit.
+
 Registered macro pins
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -181,18 +251,18 @@ placement, at WC.
      - -12,456.8 ps, before the ``keep`` change
      - The merged pin registers above. The read multiplexer of the 512-row next-hop bank takes
        462 ps to the group register and 698 ps from it through the syndrome, and the forwarding
-       mux, correction and 32-bit add have +1,419.0 ps. The run after the ``keep`` change has not
-       been made.
+       mux, correction and 32-bit add have +1,419.0 ps. The unit was not run alone again; in the
+       whole-block run above it has +942.9 ps.
 
 The ``uaru_stats`` run needed ``SYNTH_MEMORY_MAX_BITS=8192`` because the unpacked copy arrays of the
 first wrapper version were taken for a memory. The copies are packed arrays now, and a Yosys run of a
-64-row register-file bank shows every copy as its own flop, but the unit has not been synthesized
-again.
+64-row register-file bank shows every copy as its own flop, and the whole-block run above
+synthesizes it without that setting.
 
 ``make synth`` of the whole block was started on the RTL before this change and stopped after 23
 minutes at the flow's memory check: the MEM_READ mask case of ``uaru_table_writer`` had become a ROM of
-64 words of 523 bits. The table writer now builds the masks from widths. The full-size build of the
-whole block has not been synthesized on the registered-pin RTL.
+64 words of 523 bits. The table writer now builds the masks from widths. The second run, on the
+registered-pin RTL with the table writer fixed, is the whole-block run above.
 
 Current RTL
 ~~~~~~~~~~~
@@ -261,8 +331,8 @@ The worst path of this run starts at the init engine's ``active`` bit, goes thro
 gating of a memory to a select net of fanout 195 (962 fF, 6.1 ns unbuffered), and ends at the
 ``ce_in`` pins of the route result macros. The RTL was changed after this run: each memory now
 registers the init bus, and the lookup read enable is no longer gated by init or by the perform
-register, which the checker shows can never meet it. That change has not been through
-``make synth`` at the top. ``uaru_route_lookup`` was synthesized alone again with it:
+register, which the checker shows can never meet it. That change is in the whole-block run
+above. ``uaru_route_lookup`` was synthesized alone again with it:
 
 .. list-table::
    :header-rows: 1
@@ -658,6 +728,8 @@ Not run
 - The layouts listed as not run under "Layout of the units".
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
+- ``make synth`` of the RTL after commit 9395878: the pointer range checks, the long-prefix repair
+  marks and the packed profile ports.
 - A passing gate-level test (see Gate-level test), so the requirement that the synthesized
   netlist passes one top-level test is not yet met.
 - ``make pnr`` as one run over the whole unit list with the gate-level part.

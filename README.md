@@ -109,8 +109,8 @@ All figures below come from the runs of this release unless the row says otherwi
 | Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), no TABLE_FULL, 489 cuckoo moves, 98.0 clocks per insert on average, worst 263 | `make hostfill` (`test_fill_64k`) |
 | Host insert time at 50 % load, full size, last 1,024 inserts to 49,152 routes | use case 2 averages at most 1,600 clocks per update | 99.5 clocks average, worst 167, one move | `make hostfill` (`test_near_full`) |
 | Host insert time at 90 % load, full size, last 1,024 inserts to 88,474 routes | use case 2 averages at most 1,600 clocks per update | 336.7 clocks average, worst 2,407 (49 bucket reads), 691 moves, no TABLE_FULL | `make hostfill` (`test_near_full`) |
-| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | not measured on this RTL; the last figure, -6,141.1 ps, is from RTL without the registered macro pins and without the host table, long-prefix table, ACL, counters and scrubber | `make synth` |
-| Worst setup slack of single units at full size, before placement | 0 ps or more | next hop +950.0 ps, result FIFO +1,578.0 ps, ACL walker +942.3 ps, ACL leaf matcher +1,074.6 ps, long-prefix table +1,042.2 ps (364,011 cells, first wrapper version) | flow `synth` with `UARU_UNIT` |
+| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +2.0 ps at WC, 1,392,602 cells and 3,337 macros (RTL of commit 9395878, before the pointer range checks) | `make synth` |
+| Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +696.8 ps or more except the host interface (+2.0 ps, the path above); every memory's macro inputs +1,232.5 ps or more | `make synth` |
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | fails: init ends after 2,057 cycles as in the RTL, and 344 cycles later, during the first route commands, an AXI4-Stream `tvalid` reads X at the testbench (netlist of commit 9395878) | `make gate` |
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd` and `uaru_mem_inject` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); the other nine units not finished (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
@@ -130,12 +130,11 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 
 ## Known issues
 
-- The 400 MHz clock has not been shown at full size. The SRAM wrappers now drive every macro pin
-  from copied registers and the producers present their addresses a stage early, which removes the
-  unbuffered tile nets that failed the last full-size run by 6.1 ns, and every unit synthesized alone
-  at full size on the new wrappers meets 2,500 ps before placement (see the table above). The whole
-  block has not been through `make synth` on this RTL, and neither have `uaru_route_lookup` and
-  `uaru_stats` after the final wrapper change.
+- The full-size block meets 2,500 ps before placement by only +2.0 ps. The worst path runs from the
+  input port `m_result_axis_tready` through the 64-bit carry chain of the CSR result counter, so it
+  will fail after placement until the handshake is registered before the counter. The pointer range
+  checks, the long-prefix repair marks and the packed profile ports came after that run and have not
+  been through `make synth`. Timing after placement of the full-size block has not been run.
 - `make pnr` has not passed. Five units passed their layouts, `uaru_nexthop` and `uaru_key_intake`
   were stopped before the end of routing and `uaru_host_if` was not started. Six units are above
   40,000 cells at the small build (`uaru_stats`, `uaru_fabric`, `uaru_acl_walk`,
