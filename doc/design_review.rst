@@ -271,8 +271,8 @@ Findings
        into the stage before. A trie level keeps three clocks and L is 56. The counter banks
        register the middle of their row multiplexer.
      - ``dv/unit/common`` ``test_sram`` (tile arrangements against an array model), every top-level
-       test with L = 56, the unit synthesis runs of the synthesis note. The full-size ``make synth``
-       of the whole block on this RTL is listed in the README.
+       test with L = 56, and ``make synth`` of the whole full-size block (every memory's macro inputs
+       +1,232.5 ps or more before placement, synthesis note).
    * - CR-04
      - The long-prefix array corrected, masked and compared all 128 entries in one cycle, and its
        unit synthesis never finished.
@@ -280,8 +280,9 @@ Findings
      - The compare is a pipeline: per-entry syndromes and corrected fields are registered a stage
        ahead of the masked compare, and the length select is a registered tree. Single-bit errors
        are still corrected before the compare and double-bit errors still give LOOKUP_ERROR.
-     - ``dv/unit/hostlp``, ``test_unit_fault[long_prefix_errors]``, and the full-size synthesis of
-       ``uaru_long_prefix`` in the synthesis note.
+     - ``dv/unit/hostlp``, ``test_unit_fault[long_prefix_errors]``, the full-size synthesis of
+       ``uaru_long_prefix`` and ``make synth`` of the whole block, where the route lookup unit that
+       holds the compare has +696.8 ps before placement.
    * - CR-05
      - Mutant M40 was waived for a test gap, since no test flipped a counter word and then hit the
        same index inside the forwarding window.

@@ -517,6 +517,17 @@ extracted parasitics.
      - 0
      - 1
      - Passed
+   * - ``uaru_key_intake``
+     - ccf6076
+     - 19,366
+     - 0
+     - 10,771.9 um2, 23.2 %
+     - +982.1 ps, +1,586.7 ps
+     - +25.1 ps, +36.4 ps
+     - 0
+     - 1,252
+     - Passed at the second attempt, run alone with ``NUM_CORES=3`` in about an hour. The first
+       was stopped in detailed placement.
 
 The worst hold path of ``uaru_result_out`` at BC is a write data register into a
 ``fakeregfile_64x64`` tile, met by 0.07 ps. The macro Liberty file has one typical corner with a
@@ -524,9 +535,9 @@ The worst hold path of ``uaru_result_out`` at BC is a write data register into a
 this path negative. The figures of ``uaru_scrub`` are the same to 0.1 ps as those of its layout on
 the RTL before the registered pins, whose scrubber logic is unchanged.
 
-The commit is the one checked out when the unit's run started. The RTL is the same at every commit
-in the table. The later commits change only the flow
-configuration, the check script and the documents.
+The commit is the one checked out when the unit's run started. The RTL of these units is the same
+at every commit in the table. The later commits change only the flow configuration, the check
+script, the documents and other units.
 
 The next-hop unit reached detailed routing at its second attempt (the first was stopped in
 floorplanning to free the machine for smaller units). After the clock tree its worst setup slack
@@ -539,7 +550,6 @@ for the neighbour and not for this unit.
 These units were not laid out to the end:
 
 - ``uaru_nexthop``, stopped in detailed routing at the deadline of the run.
-- ``uaru_key_intake``, stopped in detailed placement at the same deadline.
 - ``uaru_host_if``, not started for lack of time. Its synthesis now passes the memory check.
 - ``uaru_stats``, ``uaru_fabric``, ``uaru_acl_walk``, ``uaru_route_engine``, ``uaru_acl_leaf`` and
   ``uaru_route_lookup``, not started because they are above 40,000 cells and have been neither

@@ -113,7 +113,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +696.8 ps or more except the host interface (+2.0 ps, the path above); every memory's macro inputs +1,232.5 ps or more | `make synth` |
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | fails: init ends after 2,057 cycles as in the RTL, and 344 cycles later, during the first route commands, an AXI4-Stream `tvalid` reads X at the testbench (netlist of commit 9395878) | `make gate` |
-| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd` and `uaru_mem_inject` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); the other nine units not finished (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
+| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd`, `uaru_mem_inject` and `uaru_key_intake` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); the other eight units not finished (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,059 of 1,064) and 97.9 % branch (1,402 of 1,432) over all 165 tests and 92 simulations; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.8 % or more | `make coverage` |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` |
 | CI wall time on 8 cores, clean clone | about 30 min | to be measured on a quiet machine | `.ci/run` |
@@ -135,8 +135,8 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   will fail after placement until the handshake is registered before the counter. The pointer range
   checks, the long-prefix repair marks and the packed profile ports came after that run and have not
   been through `make synth`. Timing after placement of the full-size block has not been run.
-- `make pnr` has not passed. Five units passed their layouts, `uaru_nexthop` and `uaru_key_intake`
-  were stopped before the end of routing and `uaru_host_if` was not started. Six units are above
+- `make pnr` has not passed. Six units passed their layouts, `uaru_nexthop` was stopped before the
+  end of routing and `uaru_host_if` was not started. Six units are above
   40,000 cells at the small build (`uaru_stats`, `uaru_fabric`, `uaru_acl_walk`,
   `uaru_route_engine`, `uaru_acl_leaf` and `uaru_route_lookup`) and have been neither split nor
   laid out at a reduced size. The small
