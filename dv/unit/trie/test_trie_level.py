@@ -71,6 +71,9 @@ def directed_nodes(rng, level):
             if base >= 1 << 16:
                 continue
             for family in (0, 1):
+                # A family with no child below this level has an all-zero chunk here
+                if not has_child_level(level, family):
+                    continue
                 addr = rng.getrandbits(128)
                 while chunk(family, addr, level) == 0:
                     addr = rng.getrandbits(128)
