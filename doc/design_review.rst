@@ -306,9 +306,12 @@ Findings
      - CI ran the tests one at a time and took 4,460 s on 8 cores, so with coverage and formal added
        it would pass the 120-minute limit on a smaller machine.
      - CI limit
-     - The tests run side by side with pytest-xdist, the longest first, on shared Verilator builds,
-       and lint, elab, coverage, formal and mutants run beside each other from ``make ci``.
-     - The ``.ci/run`` times in the README.
+     - The tests run side by side with pytest-xdist, the longest first, on shared Verilator builds
+       compiled at -O1. ``make ci`` runs lint, elab, coverage, formal and mutants beside each other
+       on six cores or more and one after another on fewer, and the mutant runs skip the baselines
+       that the suite already runs.
+     - ``.ci/run`` on a clean clone: 1,447 s on 8 cores. The 2-core run was not measured to its
+       end (README known issues).
    * - CR-08
      - A long-prefix entry planted with MEM_WRITE is not in the engine's free-entry bitmap, and a
        leaf row beyond the rule rows aliases a row in range.

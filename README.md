@@ -114,10 +114,10 @@ All figures below come from the runs of this release unless the row says otherwi
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | fails: init ends after 2,057 cycles as in the RTL, and 344 cycles later, during the first route commands, an AXI4-Stream `tvalid` reads X at the testbench (netlist of commit 9395878) | `make gate` |
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd`, `uaru_mem_inject` and `uaru_key_intake` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); the other eight units not finished (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
-| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,059 of 1,064) and 97.9 % branch (1,402 of 1,432) over all 165 tests and 92 simulations; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.8 % or more | `make coverage` |
-| Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` |
-| CI wall time on 8 cores, clean clone | about 30 min | to be measured on a quiet machine | `.ci/run` |
-| CI wall time on 2 cores, clean clone | below 120 min | to be measured on a quiet machine (`taskset -c 0,1`) | `.ci/run` |
+| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,070 of 1,075) and 98.1 % branch (1,410 of 1,438) over 111 simulations of the 202 tests; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.8 % or more | `make coverage` (in `.ci/run`) |
+| Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` (in `.ci/run`) |
+| CI wall time on 8 cores, clean clone | about 30 min | 1,447 s (24 min) for `make ci`: the suite on the coverage builds 1,447 s (202 tests passed), beside it lint 740 s, elab 284 s, proofs 660 s and mutants 986 s (37 rows, every one killed or proved equivalent) | `.ci/run` |
+| CI wall time on 2 cores, clean clone | below 120 min | not measured to the end: proofs 154 s, elab 73 s and lint 251 s, then 200 of the 202 suite tests in 70 min before a looping unit test (since fixed) held the run | `taskset -c 0,1 .ci/run` |
 | CPU time of the CI steps | as low as the checks allow | lint 124 s, elab 71 s, proofs 368 s, the suite on coverage builds 5,652 s at `-Os` (before the `-O1` change), a mutant about 31 s; the rest is in `doc/verification.rst` (measured on a shared machine) | `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` |
 
 The host table figures count clocks from the route engine's acceptance of a ROUTE_ADD to its done
@@ -164,8 +164,9 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   is loaded by other work can still time it out.
 - Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
   them.
-- The CI time has not been measured on a clean clone. Earlier runs of `.ci/run` shared the machine
-  at a load average of 35 to 80 and took hours, mostly waiting for cores, and the last CI run of
-  this RTL took 2,792 s on a core count that was not recorded. The CPU time of each step
-  was measured one step at a time on this release (see `doc/verification.rst`), and a whole CI
-  run is estimated from it, not measured.
+- CI on 2 cores has not been measured to its end. A clean-clone `.ci/run` under `taskset -c 0,1`
+  passed the proofs (154 s), elab (73 s) and lint (251 s) and ran 200 of the suite's 202 tests in 70
+  minutes; then `test_trie_level[10]` looped in its own Python (its directed child cases waited for
+  a nonzero IPv4 chunk below the last IPv4 level). The test is fixed, but with the mutants still to
+  come a 2-core CI is close to the 120-minute limit, and the suite has no per-test wall-clock limit,
+  so a test that loops in Python holds CI until that limit.
