@@ -87,7 +87,7 @@ module uaru_acl_cmd_check
   // A counted rule needs a counter word of its own
   function automatic logic counter_bad(input acl_action_t action,
                                        input logic [RuleIdW-1:0] rule_id);
-    return action.count && (32'(rule_id) >= RuleCounterDepth);
+    return action.count && !rule_counter_in_range(rule_id);
   endfunction
 
   function automatic logic rule4_bad(input acl_rule4_t rule);

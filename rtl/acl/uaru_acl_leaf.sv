@@ -221,7 +221,7 @@ module uaru_acl_leaf
   logic counter_beyond_s41;
 
   assign counter_beyond_s41 = winner_s41.match && winner_s41.action.count &&
-      (32'(winner_s41.rule_id) >= RuleCounterDepth);
+      !rule_counter_in_range(winner_s41.rule_id);
 
   always_comb begin
     out_s41 = '0;

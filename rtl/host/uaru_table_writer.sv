@@ -90,13 +90,14 @@ module uaru_table_writer
         req_next.mem = MEM_ECMP_GROUP;
         req_next.wdata = MaintDataW'(table_cmd.word);
         decode_bad = (32'(table_cmd.index) >= EcmpGroupDepth) ||
-            (group_word.slot_count > MaxSlotCount) || !ecmp_slots_in_range(group_word.slot_base, group_word.slot_count);
+            (group_word.slot_count > MaxSlotCount) ||
+            !ecmp_slots_in_range(group_word.slot_base, group_word.slot_count);
       end
       OP_ECMP_MEMBER: begin
         req_next.mem = MEM_ECMP_MEMBER;
         req_next.wdata = MaintDataW'(table_cmd.word[EcmpMemberW-1:0]);
         decode_bad = (32'(table_cmd.index) >= EcmpMemberDepth) ||
-            (32'(table_cmd.word[EcmpMemberW-1:0]) >= NextHopDepth);
+            !next_hop_in_range(table_cmd.word[EcmpMemberW-1:0]);
       end
       OP_MEM_READ, OP_MEM_WRITE: begin
         req_next.mem = mem_cmd.mem;

@@ -339,7 +339,7 @@ module uaru_nexthop
   always_comb begin
     member_checked_s49 = record_s49;
     if (record_s49.ecmp) begin
-      if (member_error_s49 || (32'(member_s49) >= NextHopDepth)) begin
+      if (member_error_s49 || !next_hop_in_range(member_s49)) begin
         member_checked_s49.status = RES_LOOKUP_ERROR;
         member_checked_s49.source = SRC_NONE;
         member_checked_s49.match_len = '0;

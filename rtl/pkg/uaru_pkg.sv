@@ -482,10 +482,19 @@ package uaru_pkg;
     logic [NextHopIdxW-1:0]    slot_base;   // 15:0
   } ecmp_group_t;
 
+  // A next hop or a rule counter word that exists in this build
+  function automatic logic next_hop_in_range(input logic [NextHopIdxW-1:0] index);
+    return 32'(index) < NextHopDepth;
+  endfunction
+
+  function automatic logic rule_counter_in_range(input logic [RuleIdW-1:0] rule_id);
+    return 32'(rule_id) < RuleCounterDepth;
+  endfunction
+
   // Kinds 2 and 3, and an index beyond its table, name nothing
   function automatic logic route_res_valid(input route_res_t result);
     case (result.kind)
-      RES_KIND_NEXT_HOP: return 32'(result.index) < NextHopDepth;
+      RES_KIND_NEXT_HOP: return next_hop_in_range(result.index);
       RES_KIND_ECMP: return 32'(result.index) < EcmpGroupDepth;
       default: return 1'b0;
     endcase
