@@ -97,8 +97,9 @@ module uaru_csr_block
   logic [              3:0] w_strb_q;
   logic                     write_fire;
   logic                     read_fire;
+  logic                     ar_held_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [     CsrAddrW-1:0] read_addr;  // byte offset ignored
+  logic [     CsrAddrW-1:0] ar_addr_q;  // byte offset ignored
   /* verilator lint_on UNUSEDSIGNAL */
   logic [     CsrDataW-1:0] read_value;
   logic                     read_mapped;
@@ -114,6 +115,7 @@ module uaru_csr_block
   logic [         IrqW-1:0] irq_set;
   logic [         IrqW-1:0] irq_clear;
   logic [         IrqW-1:0] irq_status_next;
+  logic                     result_sent_q;
   logic [EventCounterW-1:0] keys_q;
   logic [EventCounterW-1:0] results_q;
   logic [        WordW-1:0] keys_hi_q;
@@ -157,10 +159,9 @@ module uaru_csr_block
 
   assign s_csr_axil_awready = live_q && !aw_held_q;
   assign s_csr_axil_wready = live_q && !w_held_q;
-  assign s_csr_axil_arready = live_q && !s_csr_axil_rvalid;
+  assign s_csr_axil_arready = live_q && !ar_held_q && !s_csr_axil_rvalid;
   assign write_fire = aw_held_q && w_held_q && !s_csr_axil_bvalid;
   assign read_fire = s_csr_axil_arvalid && s_csr_axil_arready;
-  assign read_addr = s_csr_axil_araddr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +186,20 @@ module uaru_csr_block
       w_strb_q <= s_csr_axil_wstrb;
     end else if (write_fire) begin
       w_held_q <= 1'b0;
+    end
+  end
+
+  // The read address is held for one cycle, and the read multiplexer works
+  // from the held copy, so no port reaches it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q <= 1'b0;
+      ar_addr_q <= '0;
+    end else if (read_fire) begin
+      ar_held_q <= 1'b1;
+      ar_addr_q <= s_csr_axil_araddr;
+    end else if (ar_held_q) begin
+      ar_held_q <= 1'b0;
     end
   end
 
@@ -294,6 +309,15 @@ module uaru_csr_block
   end
 
   // EVENT COUNTERS
+  // Only the result handshake arrives in its own cycle, so only it is
+  // registered here. The other four pulses already come from flops one clock
+  // after their transfer, and a second register would move their counters a
+  // clock behind the read sampling point.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) result_sent_q <= 1'b0;
+    else if (result_sent_q != output_csr_result_sent) result_sent_q <= output_csr_result_sent;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) keys_q <= '0;
     else if (intake_csr_key_accepted) keys_q <= keys_q + 1'b1;
@@ -301,7 +325,7 @@ module uaru_csr_block
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) results_q <= '0;
-    else if (output_csr_result_sent) results_q <= results_q + 1'b1;
+    else if (result_sent_q) results_q <= results_q + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -323,7 +347,7 @@ module uaru_csr_block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       keys_hi_q <= '0;
-    end else if (read_fire && {read_addr[CsrAddrW-1:2], 2'b00} == CsrKeysLo) begin
+    end else if (ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrKeysLo) begin
       keys_hi_q <= keys_q[EventCounterW-1:WordW];
     end
   end
@@ -331,7 +355,7 @@ module uaru_csr_block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       results_hi_q <= '0;
-    end else if (read_fire && {read_addr[CsrAddrW-1:2], 2'b00} == CsrResultsLo) begin
+    end else if (ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrResultsLo) begin
       results_hi_q <= results_q[EventCounterW-1:WordW];
     end
   end
@@ -341,8 +365,8 @@ module uaru_csr_block
 
   always_comb begin
     logic [CsrAddrW-1:0] word_addr;
-    word_addr   = {read_addr[CsrAddrW-1:2], 2'b00};
-    read_mapped = csr_mapped(read_addr[CsrAddrW-1:2]);
+    word_addr   = {ar_addr_q[CsrAddrW-1:2], 2'b00};
+    read_mapped = csr_mapped(ar_addr_q[CsrAddrW-1:2]);
     read_value  = '0;
     if (word_addr >= CsrProfileBase && word_addr < CsrProfileBase + CsrAddrW'(4 * NumProfile)) begin
       read_value = profile_q[word_addr[ProfileIndexW+1:2]];
@@ -392,7 +416,7 @@ module uaru_csr_block
       s_csr_axil_rvalid <= 1'b0;
       s_csr_axil_rdata  <= '0;
       s_csr_axil_rresp  <= RespOkay;
-    end else if (read_fire) begin
+    end else if (ar_held_q) begin
       s_csr_axil_rvalid <= 1'b1;
       s_csr_axil_rdata  <= read_value;
       s_csr_axil_rresp  <= read_mapped ? RespOkay : RespSlvErr;

@@ -1,19 +1,47 @@
-// Register file transfer and interrupt checks.
-module uaru_csr_block_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       live_q,
-    input logic       s_csr_axil_awready,
-    input logic       s_csr_axil_wready,
-    input logic       s_csr_axil_arready,
-    input logic       aw_held_q,
-    input logic       w_held_q,
-    input logic       s_csr_axil_bvalid,
-    input logic       write_fire,
-    input logic       irq,
-    input logic [3:0] irq_status_q,
-    input logic [3:0] irq_enable_q
+// Register file transfer, read hold, event counter and interrupt checks.
+module uaru_csr_block_sva
+  import uaru_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                live_q,
+    input logic                s_csr_axil_awready,
+    input logic                s_csr_axil_wready,
+    input logic                s_csr_axil_arvalid,
+    input logic                s_csr_axil_arready,
+    input logic [CsrAddrW-1:0] s_csr_axil_araddr,
+    input logic                s_csr_axil_rvalid,
+    input logic                s_csr_axil_rready,
+    input logic [CsrDataW-1:0] s_csr_axil_rdata,
+    input logic                aw_held_q,
+    input logic                w_held_q,
+    input logic                s_csr_axil_bvalid,
+    input logic                write_fire,
+    input logic                read_fire,
+    input logic                ar_held_q,
+    input logic [CsrAddrW-1:0] ar_addr_q,
+    input logic                output_csr_result_sent,
+    input logic                result_sent_q,
+    input logic [        63:0] keys_q,
+    input logic [        31:0] keys_hi_q,
+    input logic [        63:0] results_q,
+    input logic [        31:0] results_hi_q,
+    input logic                intake_csr_bubble_forced,
+    input logic                parser_csr_cmd_received,
+    input logic                cpl_csr_sent,
+    input logic [        31:0] bubbles_q,
+    input logic [        31:0] commands_q,
+    input logic [        31:0] completions_q,
+    input logic                irq,
+    input logic [         3:0] irq_status_q,
+    input logic [         3:0] irq_enable_q
 );
+
+  logic keys_lo_read;
+  logic results_lo_read;
+
+  assign keys_lo_read = ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrKeysLo;
+  assign results_lo_read = ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrResultsLo;
 
   // Lint sees the reset as both synchronous and asynchronous once it
   // is sampled by a disable condition.
@@ -27,22 +55,110 @@ module uaru_csr_block_sva (
   ) |-> irq == |(irq_status_q & $past(
       irq_enable_q
   )));
+
+  // READ HOLD
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire == (s_csr_axil_arvalid &&
+                                                                     s_csr_axil_arready));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_held_q || s_csr_axil_rvalid |-> !s_csr_axil_arready);
+  assert property (@(posedge clk) disable iff (!rst_n) !(ar_held_q && s_csr_axil_rvalid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_fire |=> ar_held_q && !s_csr_axil_rvalid && ar_addr_q == $past(
+      s_csr_axil_araddr
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) ar_held_q |=> !ar_held_q && s_csr_axil_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) !s_csr_axil_rvalid |=> !s_csr_axil_rvalid ||
+                                                                              $past(
+      ar_held_q
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_csr_axil_rvalid && !s_csr_axil_rready |=> s_csr_axil_rvalid && $stable(
+      s_csr_axil_rdata
+  ));
+
+  // EVENT COUNTER PIPELINE
+  // The low half goes out and the high half is latched from the same value.
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> result_sent_q == $past(
+      output_csr_result_sent
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) keys_lo_read |=> keys_hi_q == $past(
+      keys_q[63:32]
+  ) && s_csr_axil_rdata == $past(
+      keys_q[31:0]
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) results_lo_read |=> results_hi_q == $past(
+      results_q[63:32]
+  ) && s_csr_axil_rdata == $past(
+      results_q[31:0]
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> results_q == $past(
+      results_q
+  ) + 64'($past(
+      result_sent_q
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> bubbles_q == $past(
+      bubbles_q
+  ) + 32'($past(
+      intake_csr_bubble_forced
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> commands_q == $past(
+      commands_q
+  ) + 32'($past(
+      parser_csr_cmd_received
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> completions_q == $past(
+      completions_q
+  ) + 32'($past(
+      cpl_csr_sent
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) !keys_lo_read |=> $stable(keys_hi_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !results_lo_read |=> $stable(results_hi_q));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind uaru_csr_block uaru_csr_block_sva u_csr_block_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .live_q            (live_q),
-    .s_csr_axil_awready(s_csr_axil_awready),
-    .s_csr_axil_wready (s_csr_axil_wready),
-    .s_csr_axil_arready(s_csr_axil_arready),
-    .aw_held_q         (aw_held_q),
-    .w_held_q          (w_held_q),
-    .s_csr_axil_bvalid (s_csr_axil_bvalid),
-    .write_fire        (write_fire),
-    .irq               (irq),
-    .irq_status_q      (irq_status_q),
-    .irq_enable_q      (irq_enable_q)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .live_q                  (live_q),
+    .s_csr_axil_awready      (s_csr_axil_awready),
+    .s_csr_axil_wready       (s_csr_axil_wready),
+    .s_csr_axil_arvalid      (s_csr_axil_arvalid),
+    .s_csr_axil_arready      (s_csr_axil_arready),
+    .s_csr_axil_araddr       (s_csr_axil_araddr),
+    .s_csr_axil_rvalid       (s_csr_axil_rvalid),
+    .s_csr_axil_rready       (s_csr_axil_rready),
+    .s_csr_axil_rdata        (s_csr_axil_rdata),
+    .aw_held_q               (aw_held_q),
+    .w_held_q                (w_held_q),
+    .s_csr_axil_bvalid       (s_csr_axil_bvalid),
+    .write_fire              (write_fire),
+    .read_fire               (read_fire),
+    .ar_held_q               (ar_held_q),
+    .ar_addr_q               (ar_addr_q),
+    .output_csr_result_sent  (output_csr_result_sent),
+    .result_sent_q           (result_sent_q),
+    .keys_q                  (keys_q),
+    .keys_hi_q               (keys_hi_q),
+    .results_q               (results_q),
+    .results_hi_q            (results_hi_q),
+    .intake_csr_bubble_forced(intake_csr_bubble_forced),
+    .parser_csr_cmd_received (parser_csr_cmd_received),
+    .cpl_csr_sent            (cpl_csr_sent),
+    .bubbles_q               (bubbles_q),
+    .commands_q              (commands_q),
+    .completions_q           (completions_q),
+    .irq                     (irq),
+    .irq_status_q            (irq_status_q),
+    .irq_enable_q            (irq_enable_q)
 );
