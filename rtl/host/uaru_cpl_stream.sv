@@ -44,9 +44,17 @@ module uaru_cpl_stream
   logic        [MaintDataW-1:0] read_data_q;
   logic        [BeatCountW-1:0] beat_q;
   cpl_header_t                  head;
+  logic                         head_valid;
   logic                         head_last;
+  logic        [  CplAxisW-1:0] head_data;
   logic                         beat_fire;
   logic                         pop;
+  logic                         out_valid_q;
+  logic                         out_last_q;
+  logic                         out_bad_q;
+  logic        [  CplAxisW-1:0] out_data_q;
+  logic                         port_fire;
+  logic                         port_end;
 
   // RESERVATION
   assign cpl_seq_slot_free = (reserved_q < CountW'(QueueDepth));
@@ -92,10 +100,12 @@ module uaru_cpl_stream
 
   // RETIREMENT
   // The flag is sticky so that a completion held by a stalled port is not
-  // lost when the 16-bit retired sequence number wraps past it.
+  // lost when the 16-bit retired sequence number wraps past it. It resets to
+  // 1 and stays 1 in every free entry, so the unreset wait sequence of an
+  // entry is compared only after a push has written it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retired_q <= '0;
+      retired_q <= '1;
     end else begin
       for (int entry = 0; entry < QueueDepth; entry++) begin
         if (seq_cpl_push && write_ptr_q == PtrW'(entry)) begin
@@ -107,18 +117,17 @@ module uaru_cpl_stream
     end
   end
 
-  // OUTPUT BEATS
+  // HEAD BEATS
   assign head = header_q[read_ptr_q];
+  assign head_valid = (used_q != '0) && retired_q[read_ptr_q];
   assign head_last = (beat_q == head.beats - 1'b1) || (head.beats == '0);
-  assign m_cpl_axis_tvalid = (used_q != '0) && retired_q[read_ptr_q];
-  assign m_cpl_axis_tlast = m_cpl_axis_tvalid && head_last;
-  assign beat_fire = m_cpl_axis_tvalid && m_cpl_axis_tready;
+  assign beat_fire = head_valid && (!out_valid_q || m_cpl_axis_tready);
   assign pop = beat_fire && head_last;
 
   always_comb begin
-    m_cpl_axis_tdata = head;
+    head_data = head;
     for (int beat = 1; beat <= ReadBeats; beat++) begin
-      if (beat_q == BeatCountW'(beat)) m_cpl_axis_tdata = read_data_q[(beat-1)*CplAxisW+:CplAxisW];
+      if (beat_q == BeatCountW'(beat)) head_data = read_data_q[(beat-1)*CplAxisW+:CplAxisW];
     end
   end
 
@@ -127,6 +136,36 @@ module uaru_cpl_stream
     else if (beat_fire) beat_q <= head_last ? '0 : beat_q + 1'b1;
   end
 
+  // OUTPUT REGISTER
+  // Every port signal comes from a flop. A beat moves in when the register is
+  // empty or its beat leaves in the same cycle.
+  assign port_fire = out_valid_q && m_cpl_axis_tready;
+  assign port_end  = port_fire && out_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_last_q  <= 1'b0;
+      out_bad_q   <= 1'b0;
+    end else if (beat_fire) begin
+      out_valid_q <= 1'b1;
+      out_last_q  <= head_last;
+      out_bad_q   <= head_last && head.status == ST_BAD_COMMAND;
+    end else if (port_fire) begin
+      out_valid_q <= 1'b0;
+      out_last_q  <= 1'b0;
+      out_bad_q   <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire) out_data_q <= head_data;
+  end
+
+  assign m_cpl_axis_tvalid = out_valid_q;
+  assign m_cpl_axis_tlast  = out_last_q;
+  assign m_cpl_axis_tdata  = out_data_q;
+
   // STATUS PULSES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,8 +173,8 @@ module uaru_cpl_stream
       cpl_csr_bad_sent <= 1'b0;
       cpl_csr_stalled  <= 1'b0;
     end else begin
-      if (cpl_csr_sent || pop) cpl_csr_sent <= pop;
-      if (cpl_csr_bad_sent || pop) cpl_csr_bad_sent <= pop && head.status == ST_BAD_COMMAND;
+      if (cpl_csr_sent || port_end) cpl_csr_sent <= port_end;
+      if (cpl_csr_bad_sent || port_end) cpl_csr_bad_sent <= port_end && out_bad_q;
       if (cpl_csr_stalled != (m_cpl_axis_tvalid && !m_cpl_axis_tready)) begin
         cpl_csr_stalled <= m_cpl_axis_tvalid && !m_cpl_axis_tready;
       end
