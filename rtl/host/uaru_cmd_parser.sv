@@ -24,17 +24,14 @@ module uaru_cmd_parser
   logic                         out_fire;
   logic        [BeatCountW-1:0] beat_index_q;
   logic        [BeatCountW-1:0] beat_count;
-  logic        [BeatCountW-1:0] expected_q;
-  logic                         header_bad_q;
-  logic                         length_bad;
+  logic        [BeatCountW-1:0] last_count_q;
+  logic        [BeatCountW-1:0] expected;
   // The reserved header bits are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_header_t                  header;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         out_valid_q;
   cmd_t                         cmd_q;
-  logic                         bad_q;
-  opcode_e                      opcode_in;
 
   // INPUT HANDSHAKE
   // The port stays closed through reset and table init, and while a whole
@@ -48,7 +45,6 @@ module uaru_cmd_parser
   assign beat_fire = s_cmd_axis_tvalid && s_cmd_axis_tready;
   assign out_fire = parser_seq_valid && seq_parser_ready;
   assign header = cmd_header_t'(s_cmd_axis_tdata);
-  assign opcode_in = header.opcode;
 
   // BEAT POSITION
   // The index saturates so that a runaway command can never count back to a
@@ -59,26 +55,6 @@ module uaru_cmd_parser
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) beat_index_q <= '0;
     else if (beat_fire) beat_index_q <= s_cmd_axis_tlast ? '0 : beat_count;
-  end
-
-  // HEADER CHECK
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expected_q   <= '0;
-      header_bad_q <= 1'b0;
-    end else if (beat_fire && beat_index_q == '0) begin
-      expected_q   <= cmd_beats(opcode_in);
-      header_bad_q <= (cmd_beats(opcode_in) == '0) || (header.beats != cmd_beats(opcode_in));
-    end
-  end
-
-  always_comb begin
-    if (beat_index_q == '0) begin
-      length_bad = (cmd_beats(opcode_in) == '0) || (header.beats != cmd_beats(opcode_in)) ||
-          (cmd_beats(opcode_in) != BeatCountW'(1));
-    end else begin
-      length_bad = header_bad_q || (beat_count != expected_q);
-    end
   end
 
   // PAYLOAD CAPTURE
@@ -102,19 +78,25 @@ module uaru_cmd_parser
   // WHOLE COMMAND
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      bad_q       <= 1'b0;
+      out_valid_q  <= 1'b0;
+      last_count_q <= '0;
     end else if (beat_fire && s_cmd_axis_tlast) begin
-      out_valid_q <= 1'b1;
-      bad_q       <= length_bad;
+      out_valid_q  <= 1'b1;
+      last_count_q <= beat_count;
     end else if (out_fire) begin
       out_valid_q <= 1'b0;
     end
   end
 
+  // LENGTH CHECK
+  // The check reads the held header and beat count, not the port, so the
+  // opcode decode stays off the input path.
+  assign expected = cmd_beats(cmd_q.opcode);
+
   assign parser_seq_valid = out_valid_q;
   assign parser_seq_cmd = cmd_q;
-  assign parser_seq_bad = bad_q;
+  assign parser_seq_bad = (expected == '0) || (cmd_q.beats != expected) ||
+      (last_count_q != expected);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) parser_csr_cmd_received <= 1'b0;
