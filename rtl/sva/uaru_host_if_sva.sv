@@ -35,7 +35,9 @@ module uaru_host_if_sva
     input logic                      host_route_cmd_valid,
     input cmd_t                      host_route_cmd,
     input logic                      route_host_cmd_ready,
-    input logic                      fabric_init_done
+    input logic                      fabric_init_done,
+    input logic                      parser_csr_cmd_received,
+    input logic                      cpl_csr_sent
 );
 
   // Lint sees the reset as both synchronous and asynchronous once it
@@ -83,6 +85,18 @@ module uaru_host_if_sva
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) cpl_end |-> outstanding_q != '0);
+
+  // The command and completion counters see each last beat one clock later
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> parser_csr_cmd_received == $past(
+      cmd_end
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> cpl_csr_sent == $past(
+      cpl_end
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) m_cpl_axis_tvalid |-> outstanding_q != '0);
 
   // AXI4-LITE
@@ -142,38 +156,40 @@ module uaru_host_if_sva
 endmodule
 
 bind uaru_host_if uaru_host_if_sva u_host_if_sva (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .s_cmd_axis_tvalid    (s_cmd_axis_tvalid),
-    .s_cmd_axis_tready    (s_cmd_axis_tready),
-    .s_cmd_axis_tdata     (s_cmd_axis_tdata),
-    .s_cmd_axis_tlast     (s_cmd_axis_tlast),
-    .m_cpl_axis_tvalid    (m_cpl_axis_tvalid),
-    .m_cpl_axis_tready    (m_cpl_axis_tready),
-    .m_cpl_axis_tdata     (m_cpl_axis_tdata),
-    .m_cpl_axis_tlast     (m_cpl_axis_tlast),
-    .s_csr_axil_awvalid   (s_csr_axil_awvalid),
-    .s_csr_axil_awready   (s_csr_axil_awready),
-    .s_csr_axil_awaddr    (s_csr_axil_awaddr),
-    .s_csr_axil_wvalid    (s_csr_axil_wvalid),
-    .s_csr_axil_wready    (s_csr_axil_wready),
-    .s_csr_axil_wdata     (s_csr_axil_wdata),
-    .s_csr_axil_wstrb     (s_csr_axil_wstrb),
-    .s_csr_axil_bvalid    (s_csr_axil_bvalid),
-    .s_csr_axil_bready    (s_csr_axil_bready),
-    .s_csr_axil_bresp     (s_csr_axil_bresp),
-    .s_csr_axil_arvalid   (s_csr_axil_arvalid),
-    .s_csr_axil_arready   (s_csr_axil_arready),
-    .s_csr_axil_araddr    (s_csr_axil_araddr),
-    .s_csr_axil_rvalid    (s_csr_axil_rvalid),
-    .s_csr_axil_rready    (s_csr_axil_rready),
-    .s_csr_axil_rdata     (s_csr_axil_rdata),
-    .s_csr_axil_rresp     (s_csr_axil_rresp),
-    .host_fabric_req_valid(host_fabric_req_valid),
-    .host_fabric_req      (host_fabric_req),
-    .fabric_host_req_ready(fabric_host_req_ready),
-    .host_route_cmd_valid (host_route_cmd_valid),
-    .host_route_cmd       (host_route_cmd),
-    .route_host_cmd_ready (route_host_cmd_ready),
-    .fabric_init_done     (fabric_init_done)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .s_cmd_axis_tvalid      (s_cmd_axis_tvalid),
+    .s_cmd_axis_tready      (s_cmd_axis_tready),
+    .s_cmd_axis_tdata       (s_cmd_axis_tdata),
+    .s_cmd_axis_tlast       (s_cmd_axis_tlast),
+    .m_cpl_axis_tvalid      (m_cpl_axis_tvalid),
+    .m_cpl_axis_tready      (m_cpl_axis_tready),
+    .m_cpl_axis_tdata       (m_cpl_axis_tdata),
+    .m_cpl_axis_tlast       (m_cpl_axis_tlast),
+    .s_csr_axil_awvalid     (s_csr_axil_awvalid),
+    .s_csr_axil_awready     (s_csr_axil_awready),
+    .s_csr_axil_awaddr      (s_csr_axil_awaddr),
+    .s_csr_axil_wvalid      (s_csr_axil_wvalid),
+    .s_csr_axil_wready      (s_csr_axil_wready),
+    .s_csr_axil_wdata       (s_csr_axil_wdata),
+    .s_csr_axil_wstrb       (s_csr_axil_wstrb),
+    .s_csr_axil_bvalid      (s_csr_axil_bvalid),
+    .s_csr_axil_bready      (s_csr_axil_bready),
+    .s_csr_axil_bresp       (s_csr_axil_bresp),
+    .s_csr_axil_arvalid     (s_csr_axil_arvalid),
+    .s_csr_axil_arready     (s_csr_axil_arready),
+    .s_csr_axil_araddr      (s_csr_axil_araddr),
+    .s_csr_axil_rvalid      (s_csr_axil_rvalid),
+    .s_csr_axil_rready      (s_csr_axil_rready),
+    .s_csr_axil_rdata       (s_csr_axil_rdata),
+    .s_csr_axil_rresp       (s_csr_axil_rresp),
+    .host_fabric_req_valid  (host_fabric_req_valid),
+    .host_fabric_req        (host_fabric_req),
+    .fabric_host_req_ready  (fabric_host_req_ready),
+    .host_route_cmd_valid   (host_route_cmd_valid),
+    .host_route_cmd         (host_route_cmd),
+    .route_host_cmd_ready   (route_host_cmd_ready),
+    .fabric_init_done       (fabric_init_done),
+    .parser_csr_cmd_received(parser_csr_cmd_received),
+    .cpl_csr_sent           (cpl_csr_sent)
 );
