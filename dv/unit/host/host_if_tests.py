@@ -472,6 +472,158 @@ async def test_csr_pulses_counters_and_irq(dut):
     env.check()
 
 
+COUNTER_OF = {CSR_KEYS_LO: "keys", CSR_RESULTS_LO: "results", CSR_BUBBLES: "bubbles",
+              CSR_COMMANDS: "commands", CSR_COMPLETIONS: "completions"}
+
+
+class CounterTiming:
+    """Drives the event inputs, the command port and a bare AXI4-Lite read port one cycle at a
+    time, and logs the cycle of every transfer. The intake reports a key or bubble one clock
+    after its slot, so those events are logged one cycle before their pulse."""
+
+    def __init__(self, dut, r_sink):
+        self.dut = dut
+        self.r_sink = r_sink
+        self.cycle = 0
+        self.events = {name: [] for name in COUNTER_OF.values()}
+        self.reads = []
+        self.data = []
+        self.key = self.bubble = self.result = 0
+        self.cmd_word = None
+        self.ar_addr = None
+
+    async def step(self):
+        dut = self.dut
+        dut.intake_csr_key_accepted.value = self.key
+        dut.intake_csr_bubble_forced.value = self.bubble
+        dut.output_csr_result_sent.value = self.result
+        dut.s_cmd_axis_tvalid.value = int(self.cmd_word is not None)
+        if self.cmd_word is not None:
+            dut.s_cmd_axis_tdata.value = self.cmd_word
+            dut.s_cmd_axis_tlast.value = 1
+        dut.s_csr_axil_arvalid.value = int(self.ar_addr is not None)
+        if self.ar_addr is not None:
+            dut.s_csr_axil_araddr.value = self.ar_addr
+        # Transfers taken at the coming rising edge
+        if self.key:
+            self.events["keys"].append(self.cycle - 1)
+        if self.bubble:
+            self.events["bubbles"].append(self.cycle - 1)
+        if self.result:
+            self.events["results"].append(self.cycle)
+        if self.cmd_word is not None and int(dut.s_cmd_axis_tready.value):
+            self.events["commands"].append(self.cycle)
+            self.cmd_word = None
+        if self.ar_addr is not None and int(dut.s_csr_axil_arready.value):
+            self.reads.append((self.cycle, self.ar_addr))
+            self.ar_addr = None
+        if (int(dut.m_cpl_axis_tvalid.value) and int(dut.m_cpl_axis_tready.value)
+                and int(dut.m_cpl_axis_tlast.value)):
+            self.events["completions"].append(self.cycle)
+        if int(dut.s_csr_axil_rvalid.value) and int(dut.s_csr_axil_rready.value):
+            self.data.append((self.cycle, int(dut.s_csr_axil_rdata.value)))
+        # The master's R sink takes these beats too, and would close rready once full
+        self.r_sink.clear()
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        self.key = self.bubble = self.result = 0
+
+    def completion_leaves(self):
+        dut = self.dut
+        return bool(int(dut.m_cpl_axis_tvalid.value) and int(dut.m_cpl_axis_tready.value)
+                    and int(dut.m_cpl_axis_tlast.value))
+
+    async def read_now(self, addr):
+        """Presents a read that must be taken in the current cycle."""
+        assert int(self.dut.s_csr_axil_arready.value), f"arready low in cycle {self.cycle}"
+        self.ar_addr = addr
+        await self.step()
+        assert self.reads[-1] == (self.cycle - 1, addr)
+
+    async def drain(self):
+        for _ in range(10):
+            await self.step()
+        assert len(self.data) == len(self.reads), (self.reads, self.data)
+
+    async def send_bad_command(self, tag):
+        while not int(self.dut.s_cmd_axis_tready.value):
+            await self.step()
+        self.cmd_word = command_beats(0x7E, tag, 0)[0]
+
+    def check(self):
+        """Every read counts exactly the events of the cycles before its AR handshake and
+        returns its data two cycles after that handshake."""
+        offsets = {name: set() for name in self.events}
+        for (ar_cycle, addr), (r_cycle, value) in zip(self.reads, self.data):
+            assert r_cycle == ar_cycle + 2, (ar_cycle, r_cycle)
+            name = COUNTER_OF[addr]
+            expected = sum(1 for cycle in self.events[name] if cycle < ar_cycle)
+            assert value == expected & mask(32), (name, ar_cycle, value, expected)
+            offsets[name] |= {ar_cycle - cycle for cycle in self.events[name]}
+        for name, seen in offsets.items():
+            assert {0, 1} <= seen, f"{name}: no event at the boundary of a read ({sorted(seen)})"
+
+
+@cocotb.test()
+async def test_csr_counter_read_boundary(dut):
+    """A counter read includes an event one cycle before its AR handshake and leaves out an
+    event in the same cycle, for each of the five counters."""
+    env = Env(dut, 12)
+    await env.start()
+    await FallingEdge(dut.clk)
+    timing = CounterTiming(dut, env.axil.read_if.r_channel)
+    await timing.step()
+    for addr, name in ((CSR_KEYS_LO, "key"), (CSR_BUBBLES, "bubble"),
+                       (CSR_RESULTS_LO, "result")):
+        # slot or transfer one cycle before the handshake
+        if name == "result":
+            timing.result = 1
+            await timing.step()
+        else:
+            setattr(timing, name, 1)
+        await timing.read_now(addr)
+        await timing.drain()
+        # slot or transfer in the handshake cycle
+        if name == "result":
+            timing.result = 1
+            await timing.read_now(addr)
+        else:
+            await timing.read_now(addr)
+            setattr(timing, name, 1)
+            await timing.step()
+        await timing.drain()
+        await timing.read_now(addr)
+        await timing.drain()
+    # Commands on the port, before and in the handshake cycle
+    await timing.send_bad_command(1)
+    await timing.step()
+    await timing.read_now(CSR_COMMANDS)
+    await timing.drain()
+    await timing.send_bad_command(2)
+    await timing.read_now(CSR_COMMANDS)
+    await timing.drain()
+    await timing.read_now(CSR_COMMANDS)
+    await timing.drain()
+    # Completions on the port, in and after the handshake cycle
+    for tag, same_cycle in ((3, True), (4, False)):
+        for _ in range(200):
+            await timing.step()
+        await timing.send_bad_command(tag)
+        for _ in range(2000):
+            if timing.completion_leaves():
+                break
+            await timing.step()
+        assert timing.completion_leaves(), "no completion left the port"
+        if not same_cycle:
+            await timing.step()
+        await timing.read_now(CSR_COMPLETIONS)
+        await timing.drain()
+    await timing.read_now(CSR_COMPLETIONS)
+    await timing.drain()
+    assert len(timing.events["commands"]) == 4 and len(timing.events["completions"]) == 4
+    timing.check()
+
+
 # ---------------------------------------------------------------------------
 # COMMAND TESTS
 # ---------------------------------------------------------------------------
