@@ -820,6 +820,31 @@ A voided repair ends, and the next key that meets the error starts a new one, so
 for a short while costs a few repair reads but never a stuck error. Without the void flop the order
 R G A W with a second error planted after A would write the old entry back after the commit.
 
+Host interface
+--------------
+
+``uaru_host_if`` holds the command parser, the sequencer, the table writer, the completion stream and
+the CSR block. We keep the logic between a port and its first or last register to a handshake's few
+gates, so the ports keep the neighbour's 20 percent of the clock.
+
+- The parser stores each beat as it arrives and checks the length from the held header and the held
+  beat count of the last beat. The opcode decode therefore never sits on ``s_cmd_axis_tdata``.
+- The completion stream drives ``m_cpl_axis`` from an output register of one beat. A beat moves in
+  when the register is empty or its beat leaves in the same cycle, so the port still takes one beat
+  per clock. The queue entry is released when its last beat moves into the register, and
+  COMPLETIONS and IRQ_STATUS bit 3 take the port transfer of that beat.
+- A completion's retirement flag resets to 1 and stays 1 while its entry is free, so the wait
+  sequence, which has no reset, is compared only after a push has written it.
+- The CSR block holds the read address for one cycle after the AR handshake and evaluates the read
+  multiplexer from that register. The R register takes the value at the end of that cycle.
+
+The event counters of the CSR block count a pulse that is high in the cycle after its event. The key
+intake, the parser and the completion stream drive their pulses from flops, and the CSR block
+registers the result handshake itself. A counter therefore holds in cycle t + 1 every event before
+cycle t. A read whose AR handshake is in cycle t samples it in cycle t + 1 from the held address,
+and a read of KEYS_LO or RESULTS_LO latches the high half in that same cycle. A second register on
+the intake's pulses would move KEYS and BUBBLES one cycle behind that rule.
+
 Rules for the units not built yet
 ---------------------------------
 

@@ -794,27 +794,27 @@ Registers
      - KEYS_LO, KEYS_HI
      - RO
      - 0
-     - Keys accepted, 64 bits. Reading KEYS_LO latches KEYS_HI
+     - Keys accepted on ``s_key_axis``, 64 bits
    * - 0x038, 0x03C
      - RESULTS_LO, RESULTS_HI
      - RO
      - 0
-     - Results sent, 64 bits. Reading RESULTS_LO latches RESULTS_HI
+     - Results handed over on ``m_result_axis``, 64 bits
    * - 0x040
      - BUBBLES
      - RO
      - 0
-     - Maintenance bubbles that took a key slot
+     - Key slots taken by maintenance bubbles
    * - 0x044
      - COMMANDS
      - RO
      - 0
-     - Commands received
+     - Last beats of commands accepted on ``s_cmd_axis``
    * - 0x048
      - COMPLETIONS
      - RO
      - 0
-     - Completions sent
+     - Last beats of completions handed over on ``m_cpl_axis``
    * - 0x050
      - ECC_CORRECTED
      - RO
@@ -903,10 +903,21 @@ Registers
      - 0x00000200
      - Profile of ingress class c, see below
 
-Counters wrap unless marked saturating. COMMANDS counts every command at its ``tlast``, malformed
-ones included. COMPLETIONS and IRQ_STATUS bit 3 count when a completion's last beat leaves. KEYS_HI
-and RESULTS_HI read the value latched by the last read of the low half. An access to an unmapped offset returns SLVERR. A write to a
-read-only register is ignored and returns OKAY. Byte strobes are honoured.
+Counters wrap unless marked saturating. COMMANDS counts malformed commands too. IRQ_STATUS bit 3
+is set when the last beat of a BAD_COMMAND completion is handed over. A bubble takes its key slot in
+a cycle in which ``s_key_axis_tready`` is low.
+
+KEYS, RESULTS, BUBBLES, COMMANDS and COMPLETIONS count events in the cycle of their transfer or key
+slot. A read of one of them returns exactly the events of the cycles before the cycle of its AR
+handshake, and no event of that cycle or a later one. A read of KEYS_LO or RESULTS_LO latches the
+high half of the same 64-bit value, and KEYS_HI and RESULTS_HI return the half latched by the last
+read of their low half.
+
+A read returns its data two cycles after its AR handshake. With the handshake in cycle a,
+``s_csr_axil_rvalid`` is high from cycle a + 2 until the R transfer. ``s_csr_axil_arready`` is low
+from cycle a + 1 through the cycle of that transfer, so one read is in flight at a time. An
+access to an unmapped offset returns SLVERR. A write to a read-only register is ignored and returns
+OKAY. Byte strobes are honoured.
 
 .. list-table:: PROFILE fields
    :header-rows: 1
