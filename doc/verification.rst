@@ -39,7 +39,9 @@ cocotbext-axi:
 The files are:
 
 - ``env.py``: clock, reset, the five agents, init wait, a per-cycle monitor of every handshake, and
-  a watchdog counted in clock cycles. There is no wall-clock timeout.
+  a watchdog counted in clock cycles. There is no wall-clock timeout. A read of KEYS, RESULTS,
+  COMMANDS or COMPLETIONS is compared with the transfers the monitor saw on the clock edges before
+  the read's AR handshake.
 - ``scoreboard.py``: numbers keys from 0 after reset in acceptance order, as the specification does,
   and checks every result and completion.
 - ``builder.py``: command builder for every opcode, random tables and keys, and a table loader that
@@ -275,6 +277,15 @@ Tests
        and rules, with the ACL profile on again, must get NO_ROUTE with no ACL fields, as the fresh
        model says. The interrupted insert or switch is sent again, and the tables are loaded again
        and checked under traffic
+   * - ``test_top_csr_boundary::test_csr_counter_boundaries``
+     - small
+     - Counter reads on exact clock edges. The AR handshake is driven on the pins so that it lands
+       on the edge of the last key or result of a burst, or one or two edges after it, on the edge of
+       a one-beat command's ``tlast`` or of its completion, or one edge after it, and in the middle of
+       a key and a result burst. Each read of KEYS_LO, RESULTS_LO, COMMANDS and COMPLETIONS must
+       return the transfers counted at the ports on the edges before its handshake, and none of that
+       edge or later. KEYS_HI and RESULTS_HI must return the high half latched by the low read. The
+       test fails if a handshake misses the edge it was aimed at
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route

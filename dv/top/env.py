@@ -407,22 +407,50 @@ class UaruEnv:
         await self.csr_write(consts.CSR_PROFILE_BASE + 4 * ingress_class, value)
         self.model.set_profile(ingress_class, value, key_lo, self.sb.keys_accepted)
 
+    async def csr_read_edge(self, address):
+        """A register read and the cycle of its AR handshake. No other read may be in flight."""
+        dut = self.dut
+        edges = []
+
+        async def watch():
+            while not edges:
+                await RisingEdge(dut.clk)
+                if str(dut.s_csr_axil_arvalid.value) == "1" and str(dut.s_csr_axil_arready.value) == "1":
+                    edges.append(self.cycle)
+
+        watcher = cocotb.start_soon(watch())
+        value = await self.csr_read(address)
+        watcher.cancel()
+        if not edges:
+            raise AssertionError(f"CSR read of {address:#05x} answered with no AR handshake seen")
+        return value, edges[0]
+
+    async def read_counters(self):
+        """KEYS, RESULTS, COMMANDS and COMPLETIONS as read, and as the monitor counted them.
+
+        A counter read returns the events of the cycles before its AR handshake, so each
+        count is taken up to that cycle, and the reads may overlap traffic.
+        """
+        sb = self.sb
+        keys, keys_edge = await self.csr_read_edge(consts.CSR_KEYS_LO)
+        keys |= (await self.csr_read(consts.CSR_KEYS_HI)) << 32
+        results, results_edge = await self.csr_read_edge(consts.CSR_RESULTS_LO)
+        results |= (await self.csr_read(consts.CSR_RESULTS_HI)) << 32
+        commands, commands_edge = await self.csr_read_edge(consts.CSR_COMMANDS)
+        completions, completions_edge = await self.csr_read_edge(consts.CSR_COMPLETIONS)
+        read = (keys, results, commands, completions)
+        edges = (keys_edge, results_edge, commands_edge, completions_edge)
+        masks = ((1 << 64) - 1, (1 << 64) - 1, 0xFFFFFFFF, 0xFFFFFFFF)
+        counted = tuple(sb.counts_before_cycle(edge)[n] & masks[n] for n, edge in enumerate(edges))
+        return read, counted
+
     # END OF TEST
     async def check_counters(self):
-        """Compare KEYS, RESULTS, COMMANDS and COMPLETIONS with the monitor's counts.
-        Call only while nothing is in flight."""
-        sb = self.sb
-        keys = await self.csr_read(consts.CSR_KEYS_LO)
-        keys |= (await self.csr_read(consts.CSR_KEYS_HI)) << 32
-        results = await self.csr_read(consts.CSR_RESULTS_LO)
-        results |= (await self.csr_read(consts.CSR_RESULTS_HI)) << 32
-        commands = await self.csr_read(consts.CSR_COMMANDS)
-        completions = await self.csr_read(consts.CSR_COMPLETIONS)
-        seen = (sb.keys_accepted, sb.results_seen, sb.command_count & 0xFFFFFFFF, len(sb.completed) & 0xFFFFFFFF)
-        read = (keys, results, commands, completions)
-        for name, got, want in zip(("KEYS", "RESULTS", "COMMANDS", "COMPLETIONS"), read, seen):
+        """Compare KEYS, RESULTS, COMMANDS and COMPLETIONS with the monitor's counts."""
+        read, counted = await self.read_counters()
+        for name, got, want in zip(("KEYS", "RESULTS", "COMMANDS", "COMPLETIONS"), read, counted):
             if got != want:
-                sb.error(f"{name} reads {got}, the testbench counted {want}")
+                self.sb.error(f"{name} reads {got}, the testbench counted {want}")
 
     async def drain(self, limit=50_000):
         """Wait until every queued key has its result and every command its completion."""

@@ -261,16 +261,6 @@ class AimedKeys:
 
 # COUNTERS
 async def check_counters(env):
-    """KEYS, RESULTS, COMMANDS and COMPLETIONS against the scoreboard, after a drain."""
-    from uaru_model.consts import CSR_COMMANDS, CSR_COMPLETIONS, CSR_KEYS_HI, CSR_KEYS_LO, CSR_RESULTS_HI, CSR_RESULTS_LO
-
-    keys = await env.csr_read(CSR_KEYS_LO)
-    keys |= (await env.csr_read(CSR_KEYS_HI)) << 32
-    results = await env.csr_read(CSR_RESULTS_LO)
-    results |= (await env.csr_read(CSR_RESULTS_HI)) << 32
-    commands = await env.csr_read(CSR_COMMANDS)
-    completions = await env.csr_read(CSR_COMPLETIONS)
-    sb = env.sb
-    seen = (keys, results, commands, completions)
-    expected = (sb.keys_accepted, sb.results_seen, sb.command_count, len(sb.completed))
+    """KEYS, RESULTS, COMMANDS and COMPLETIONS against the monitor's counts."""
+    seen, expected = await env.read_counters()
     assert seen == expected, f"KEYS, RESULTS, COMMANDS, COMPLETIONS read {seen}, the testbench counted {expected}"

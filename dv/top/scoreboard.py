@@ -102,6 +102,9 @@ class Scoreboard:
         self.result_counts = {}
         self.dump = None  # a text file that gets one line per checked result
         self.accept_cycles = array("q")
+        self.result_cycles = array("q")
+        self.command_cycles = array("q")  # last beat of each command
+        self.completion_cycles = array("q")  # last beat of each completion
         self.now = 0
         self.early_commits = 0
 
@@ -142,6 +145,7 @@ class Scoreboard:
     def on_result(self, value, presented_cycle, cycle):
         self.now = cycle
         self.results_seen += 1
+        self.result_cycles.append(cycle)
         result = Result.decode(value)
         if not self.in_flight:
             self.error(f"cycle {cycle}: result tag {result.tag} with no key in flight (duplicate or extra)")
@@ -192,7 +196,17 @@ class Scoreboard:
         """Keys accepted before cycle."""
         return bisect.bisect_left(self.accept_cycles, cycle)
 
+    def counts_before_cycle(self, cycle):
+        """Keys, results, commands and completions whose transfer, or last beat, was
+        accepted before cycle."""
+        return tuple(
+            bisect.bisect_left(cycles, cycle)
+            for cycles in (self.accept_cycles, self.result_cycles, self.command_cycles, self.completion_cycles)
+        )
+
     def on_command_beat(self, cycle, last, keys_before):
+        if last:
+            self.command_cycles.append(cycle)
         if not self.beats_pending:
             self.error(f"cycle {cycle}: a command beat was accepted that the testbench did not send")
             return
@@ -208,6 +222,7 @@ class Scoreboard:
 
     def on_completion(self, beats, presented_cycle, cycle, keys_now):
         self.now = cycle
+        self.completion_cycles.append(cycle)
         cpl = Completion.decode(beats)
         if not self.commands:
             self.error(f"cycle {cycle}: completion tag {cpl.tag} with no command outstanding")
