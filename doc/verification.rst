@@ -61,8 +61,10 @@ accepted L + 8 cycles before that.
 
 Every run uses a fixed seed. Verilator 5.052 builds the design with ``--assert`` and
 ``--x-assign unique --x-initial unique``, and the simulation runs with ``+verilator+rand+reset+2``, so
-no test depends on the initial contents of a flop. The bound checker modules of ``rtl/sva.f`` are part
-of every build, and a failing assertion fails the test.
+no flop or memory word starts at zero by default. Verilator draws these values from seed 1 unless
+``+verilator+seed+`` names another, so every test starts from the same initial state, and
+``test_top_random_init`` runs one scenario from eight other states. The bound checker modules of
+``rtl/sva.f`` are part of every build, and a failing assertion fails the test.
 
 Two builds are used. The full-size build (``build/top_full``) runs the line-rate and route-change
 tests, which measure the requirement's figures. The small build (``build/top_small``, with
@@ -286,6 +288,13 @@ Tests
        return the transfers counted at the ports on the edges before its handshake, and none of that
        edge or later. KEYS_HI and RESULTS_HI must return the high half latched by the low read. The
        test fails if a handshake misses the edge it was aimed at
+   * - ``test_top_random_init::test_gate_scenario_random_init[...]``
+     - small
+     - The scenario of the gate-level test (init, 8 next hops, an ECMP group of 3 members, 10 routes of
+       both families, then 300 keys, the last two thirds with random result backpressure) from eight
+       random initial states, ``+verilator+seed+`` 3, 5, 6, 17, 257, 4,099, 65,521 and 1,000,003. Every
+       result and completion must match the model, KEYS, RESULTS, COMMANDS and COMPLETIONS must match
+       the ports, and every assertion must hold
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route

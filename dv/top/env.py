@@ -19,6 +19,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink, AxiStreamSource
@@ -132,7 +133,9 @@ class UaruEnv:
         )
         self.csr = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_csr_axil"), dut.clk, dut.rst_n, reset_active_level=False)
         self.new_scoreboard()
-        dut.rst_n.value = 0
+        # Written at once, because a scheduled write lands after the first evaluation, which
+        # then sees rst_n at its random initial value, high for some seeds
+        dut.rst_n.value = Immediate(0)
 
     @property
     def cycle(self):

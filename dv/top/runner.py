@@ -149,11 +149,12 @@ def build_top(size):
     return folder
 
 
-def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None):
+def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plusargs=()):
     """Run cocotb module (a file name in dv/top without .py) on the size's build.
 
-    testcase is a name or a list of names (all tests of the module when None). Fails the
-    calling pytest test if the simulation fails or any cocotb test fails.
+    testcase is a name or a list of names (all tests of the module when None). plusargs go
+    to the simulator after the usual ones and name the run folder too. Fails the calling
+    pytest test if the simulation fails or any cocotb test fails.
     """
     import pytest
     from cocotb_tools.check_results import get_results
@@ -161,6 +162,7 @@ def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None):
     folder = build_top(size)
     names = [testcase] if isinstance(testcase, str) else testcase
     label = module + ("" if names is None else "_" + "_".join(names))
+    label += "".join("_" + "_".join(part for part in plusarg.split("+") if part) for plusarg in plusargs)
     test_dir = folder / "runs" / label
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
@@ -183,7 +185,7 @@ def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None):
             hdl_toplevel_lang="verilog",
             testcase=names,
             seed=seed,
-            plusargs=PLUSARGS,
+            plusargs=PLUSARGS + list(plusargs),
             extra_env=environment,
             build_dir=folder,
             test_dir=test_dir,
