@@ -66,6 +66,10 @@ no flop or memory word starts at zero by default. Verilator draws these values f
 ``test_top_random_init`` runs one scenario from eight other states. The bound checker modules of
 ``rtl/sva.f`` are part of every build, and a failing assertion fails the test.
 
+The environment holds ``clk`` low and ``rst_n`` high at time 0, drops ``rst_n`` a quarter period
+later, and gives the first rising clock edge one period after time 0. The reset synchronizer is thus
+cleared by a falling edge before any clock edge, whatever its initial state.
+
 Two builds are used. The full-size build (``build/top_full``) runs the line-rate and route-change
 tests, which measure the requirement's figures. The small build (``build/top_small``, with
 ``UARU_SIZE_SMALL`` defined) has the same formats and latency with far smaller tables, so init takes

@@ -20,7 +20,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink, AxiStreamSource
 
@@ -133,9 +133,11 @@ class UaruEnv:
         )
         self.csr = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_csr_axil"), dut.clk, dut.rst_n, reset_active_level=False)
         self.new_scoreboard()
-        # Written at once, because a scheduled write lands after the first evaluation, which
-        # then sees rst_n at its random initial value, high for some seeds
-        dut.rst_n.value = Immediate(0)
+        # Written before the simulator's first evaluation, which compares each port with an
+        # internal copy that starts at its own random value. With clk low and rst_n high, that
+        # evaluation finds neither a rising clock edge nor a falling reset edge.
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
 
     @property
     def cycle(self):
@@ -152,7 +154,14 @@ class UaruEnv:
 
     async def start(self, reset_cycles=8, wait_init=True):
         """Start the clock and the monitor, reset the block and wait for init."""
-        Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
+        # Drop rst_n a quarter period after time 0 and raise the clock first at one period.
+        # The falling edge clears the reset synchronizer before any clock edge, as a
+        # level-sensitive clear would in silicon whatever state the flops powered up in.
+        await Timer(CLOCK_PERIOD_PS // 4, unit="ps")
+        self.dut.rst_n.value = Immediate(0)
+        self.in_reset = True
+        await Timer(CLOCK_PERIOD_PS // 4, unit="ps")
+        Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
         cocotb.start_soon(self._monitor())
         self.set_result_backpressure(None)
         self.set_completion_backpressure(None)
