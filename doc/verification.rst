@@ -68,7 +68,9 @@ no flop or memory word starts at zero by default. Verilator draws these values f
 
 The environment holds ``clk`` low and ``rst_n`` high at time 0, drops ``rst_n`` a quarter period
 later, and gives the first rising clock edge one period after time 0. The reset synchronizer is thus
-cleared by a falling edge before any clock edge, whatever its initial state.
+cleared by a falling edge before any clock edge, whatever its initial state. With ``UARU_PORT_TRACE``
+set to a file name, every port is written to that file in the run folder after each rising edge,
+one line per cycle counted from the release of ``rst_n``, so that two runs can be compared with diff.
 
 Two builds are used. The full-size build (``build/top_full``) runs the line-rate and route-change
 tests, which measure the requirement's figures. The small build (``build/top_small``, with

@@ -114,6 +114,7 @@ class UaruEnv:
         self.model_options = model_options
         self.latency = None
         self.in_reset = True
+        self.release_cycle = 0
         self.window = None
         self.wake_event = Event()
 
@@ -163,6 +164,8 @@ class UaruEnv:
         await Timer(CLOCK_PERIOD_PS // 4, unit="ps")
         Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
         cocotb.start_soon(self._monitor())
+        if os.environ.get("UARU_PORT_TRACE"):
+            cocotb.start_soon(self._trace_ports(os.environ["UARU_PORT_TRACE"]))
         self.set_result_backpressure(None)
         self.set_completion_backpressure(None)
         await self.reset(reset_cycles, wait_init)
@@ -177,6 +180,7 @@ class UaruEnv:
         self.new_scoreboard()
         self.dut.rst_n.value = 1
         self.in_reset = False
+        self.release_cycle = self.cycle
         if wait_init:
             await self.wait_init()
 
@@ -340,6 +344,27 @@ class UaruEnv:
                 self.result_sink.clear()
             if self.cpl_sink.queue_occupancy_frames > 1024:
                 self.cpl_sink.clear()
+
+    async def _trace_ports(self, path):
+        """Every port after each rising edge, one line per cycle, so that two runs can be
+        compared with diff. Cycles count from the last release of rst_n, and cycles in reset
+        are marked reset."""
+        prefixes = ("s_key_axis_", "m_result_axis_", "s_cmd_axis_", "m_cpl_axis_", "s_csr_axil_")
+        ports = [handle for handle in self.dut if handle._name in ("rst_n", "irq") or handle._name.startswith(prefixes)]
+        ports.sort(key=lambda handle: handle._name)
+        with open(path, "w", buffering=1) as trace:
+            trace.write(" ".join(["cycle"] + [handle._name for handle in ports]) + "\n")
+            while True:
+                await RisingEdge(self.dut.clk)
+                await ReadOnly()
+                values = ["reset" if self.in_reset else str(self.cycle - self.release_cycle)]
+                for handle in ports:
+                    text = handle._handle.get_signal_val_binstr()
+                    try:
+                        values.append(format(int(text, 2), "x"))
+                    except ValueError:
+                        values.append(text)
+                trace.write(" ".join(values) + "\n")
 
     def latency_bound(self):
         return (self.latency if self.latency is not None else consts.LATENCY) + 1

@@ -173,7 +173,7 @@ def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plus
         if folder_path not in sys.path:
             sys.path.insert(0, folder_path)
     environment = {"UARU_SIZE": size}
-    for name in ("UARU_DUMP", "UARU_MAX_ERRORS"):
+    for name in ("UARU_DUMP", "UARU_MAX_ERRORS", "UARU_PORT_TRACE"):
         if name in os.environ:
             environment[name] = os.environ[name]
     environment.update(extra_env or {})
