@@ -39,7 +39,9 @@ cocotbext-axi:
 The files are:
 
 - ``env.py``: clock, reset, the five agents, init wait, a per-cycle monitor of every handshake, and
-  a watchdog counted in clock cycles. There is no wall-clock timeout.
+  a watchdog counted in clock cycles. There is no wall-clock timeout. A read of KEYS, RESULTS,
+  COMMANDS or COMPLETIONS is compared with the transfers the monitor saw on the clock edges before
+  the read's AR handshake.
 - ``scoreboard.py``: numbers keys from 0 after reset in acceptance order, as the specification does,
   and checks every result and completion.
 - ``builder.py``: command builder for every opcode, random tables and keys, and a table loader that
@@ -59,8 +61,16 @@ accepted L + 8 cycles before that.
 
 Every run uses a fixed seed. Verilator 5.052 builds the design with ``--assert`` and
 ``--x-assign unique --x-initial unique``, and the simulation runs with ``+verilator+rand+reset+2``, so
-no test depends on the initial contents of a flop. The bound checker modules of ``rtl/sva.f`` are part
-of every build, and a failing assertion fails the test.
+no flop or memory word starts at zero by default. Verilator draws these values from seed 1 unless
+``+verilator+seed+`` names another, so every test starts from the same initial state, and
+``test_top_random_init`` runs one scenario from eight other states. The bound checker modules of
+``rtl/sva.f`` are part of every build, and a failing assertion fails the test.
+
+The environment holds ``clk`` low and ``rst_n`` high at time 0, drops ``rst_n`` a quarter period
+later, and gives the first rising clock edge one period after time 0. The reset synchronizer is thus
+cleared by a falling edge before any clock edge, whatever its initial state. With ``UARU_PORT_TRACE``
+set to a file name, every port is written to that file in the run folder after each rising edge,
+one line per cycle counted from the release of ``rst_n``, so that two runs can be compared with diff.
 
 Two builds are used. The full-size build (``build/top_full``) runs the line-rate and route-change
 tests, which measure the requirement's figures. The small build (``build/top_small``, with
@@ -275,6 +285,22 @@ Tests
        and rules, with the ACL profile on again, must get NO_ROUTE with no ACL fields, as the fresh
        model says. The interrupted insert or switch is sent again, and the tables are loaded again
        and checked under traffic
+   * - ``test_top_csr_boundary::test_csr_counter_boundaries``
+     - small
+     - Counter reads on exact clock edges. The AR handshake is driven on the pins so that it lands
+       on the edge of the last key or result of a burst, or one or two edges after it, on the edge of
+       a one-beat command's ``tlast`` or of its completion, or one edge after it, and in the middle of
+       a key and a result burst. Each read of KEYS_LO, RESULTS_LO, COMMANDS and COMPLETIONS must
+       return the transfers counted at the ports on the edges before its handshake, and none of that
+       edge or later. KEYS_HI and RESULTS_HI must return the high half latched by the low read. The
+       test fails if a handshake misses the edge it was aimed at
+   * - ``test_top_random_init::test_gate_scenario_random_init[...]``
+     - small
+     - The scenario of the gate-level test (init, 8 next hops, an ECMP group of 3 members, 10 routes of
+       both families, then 300 keys, the last two thirds with random result backpressure) from eight
+       random initial states, ``+verilator+seed+`` 3, 5, 6, 17, 257, 4,099, 65,521 and 1,000,003. Every
+       result and completion must match the model, KEYS, RESULTS, COMMANDS and COMPLETIONS must match
+       the ports, and every assertion must hold
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route

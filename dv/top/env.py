@@ -19,7 +19,8 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink, AxiStreamSource
 
@@ -113,6 +114,7 @@ class UaruEnv:
         self.model_options = model_options
         self.latency = None
         self.in_reset = True
+        self.release_cycle = 0
         self.window = None
         self.wake_event = Event()
 
@@ -132,7 +134,11 @@ class UaruEnv:
         )
         self.csr = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_csr_axil"), dut.clk, dut.rst_n, reset_active_level=False)
         self.new_scoreboard()
-        dut.rst_n.value = 0
+        # Written before the simulator's first evaluation, which compares each port with an
+        # internal copy that starts at its own random value. With clk low and rst_n high, that
+        # evaluation finds neither a rising clock edge nor a falling reset edge.
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
 
     @property
     def cycle(self):
@@ -149,8 +155,17 @@ class UaruEnv:
 
     async def start(self, reset_cycles=8, wait_init=True):
         """Start the clock and the monitor, reset the block and wait for init."""
-        Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
+        # Drop rst_n a quarter period after time 0 and raise the clock first at one period.
+        # The falling edge clears the reset synchronizer before any clock edge, as a
+        # level-sensitive clear would in silicon whatever state the flops powered up in.
+        await Timer(CLOCK_PERIOD_PS // 4, unit="ps")
+        self.dut.rst_n.value = Immediate(0)
+        self.in_reset = True
+        await Timer(CLOCK_PERIOD_PS // 4, unit="ps")
+        Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
         cocotb.start_soon(self._monitor())
+        if os.environ.get("UARU_PORT_TRACE"):
+            cocotb.start_soon(self._trace_ports(os.environ["UARU_PORT_TRACE"]))
         self.set_result_backpressure(None)
         self.set_completion_backpressure(None)
         await self.reset(reset_cycles, wait_init)
@@ -165,6 +180,7 @@ class UaruEnv:
         self.new_scoreboard()
         self.dut.rst_n.value = 1
         self.in_reset = False
+        self.release_cycle = self.cycle
         if wait_init:
             await self.wait_init()
 
@@ -329,6 +345,27 @@ class UaruEnv:
             if self.cpl_sink.queue_occupancy_frames > 1024:
                 self.cpl_sink.clear()
 
+    async def _trace_ports(self, path):
+        """Every port after each rising edge, one line per cycle, so that two runs can be
+        compared with diff. Cycles count from the last release of rst_n, and cycles in reset
+        are marked reset."""
+        prefixes = ("s_key_axis_", "m_result_axis_", "s_cmd_axis_", "m_cpl_axis_", "s_csr_axil_")
+        ports = [handle for handle in self.dut if handle._name in ("rst_n", "irq") or handle._name.startswith(prefixes)]
+        ports.sort(key=lambda handle: handle._name)
+        with open(path, "w", buffering=1) as trace:
+            trace.write(" ".join(["cycle"] + [handle._name for handle in ports]) + "\n")
+            while True:
+                await RisingEdge(self.dut.clk)
+                await ReadOnly()
+                values = ["reset" if self.in_reset else str(self.cycle - self.release_cycle)]
+                for handle in ports:
+                    text = handle._handle.get_signal_val_binstr()
+                    try:
+                        values.append(format(int(text, 2), "x"))
+                    except ValueError:
+                        values.append(text)
+                trace.write(" ".join(values) + "\n")
+
     def latency_bound(self):
         return (self.latency if self.latency is not None else consts.LATENCY) + 1
 
@@ -407,22 +444,50 @@ class UaruEnv:
         await self.csr_write(consts.CSR_PROFILE_BASE + 4 * ingress_class, value)
         self.model.set_profile(ingress_class, value, key_lo, self.sb.keys_accepted)
 
+    async def csr_read_edge(self, address):
+        """A register read and the cycle of its AR handshake. No other read may be in flight."""
+        dut = self.dut
+        edges = []
+
+        async def watch():
+            while not edges:
+                await RisingEdge(dut.clk)
+                if str(dut.s_csr_axil_arvalid.value) == "1" and str(dut.s_csr_axil_arready.value) == "1":
+                    edges.append(self.cycle)
+
+        watcher = cocotb.start_soon(watch())
+        value = await self.csr_read(address)
+        watcher.cancel()
+        if not edges:
+            raise AssertionError(f"CSR read of {address:#05x} answered with no AR handshake seen")
+        return value, edges[0]
+
+    async def read_counters(self):
+        """KEYS, RESULTS, COMMANDS and COMPLETIONS as read, and as the monitor counted them.
+
+        A counter read returns the events of the cycles before its AR handshake, so each
+        count is taken up to that cycle, and the reads may overlap traffic.
+        """
+        sb = self.sb
+        keys, keys_edge = await self.csr_read_edge(consts.CSR_KEYS_LO)
+        keys |= (await self.csr_read(consts.CSR_KEYS_HI)) << 32
+        results, results_edge = await self.csr_read_edge(consts.CSR_RESULTS_LO)
+        results |= (await self.csr_read(consts.CSR_RESULTS_HI)) << 32
+        commands, commands_edge = await self.csr_read_edge(consts.CSR_COMMANDS)
+        completions, completions_edge = await self.csr_read_edge(consts.CSR_COMPLETIONS)
+        read = (keys, results, commands, completions)
+        edges = (keys_edge, results_edge, commands_edge, completions_edge)
+        masks = ((1 << 64) - 1, (1 << 64) - 1, 0xFFFFFFFF, 0xFFFFFFFF)
+        counted = tuple(sb.counts_before_cycle(edge)[n] & masks[n] for n, edge in enumerate(edges))
+        return read, counted
+
     # END OF TEST
     async def check_counters(self):
-        """Compare KEYS, RESULTS, COMMANDS and COMPLETIONS with the monitor's counts.
-        Call only while nothing is in flight."""
-        sb = self.sb
-        keys = await self.csr_read(consts.CSR_KEYS_LO)
-        keys |= (await self.csr_read(consts.CSR_KEYS_HI)) << 32
-        results = await self.csr_read(consts.CSR_RESULTS_LO)
-        results |= (await self.csr_read(consts.CSR_RESULTS_HI)) << 32
-        commands = await self.csr_read(consts.CSR_COMMANDS)
-        completions = await self.csr_read(consts.CSR_COMPLETIONS)
-        seen = (sb.keys_accepted, sb.results_seen, sb.command_count & 0xFFFFFFFF, len(sb.completed) & 0xFFFFFFFF)
-        read = (keys, results, commands, completions)
-        for name, got, want in zip(("KEYS", "RESULTS", "COMMANDS", "COMPLETIONS"), read, seen):
+        """Compare KEYS, RESULTS, COMMANDS and COMPLETIONS with the monitor's counts."""
+        read, counted = await self.read_counters()
+        for name, got, want in zip(("KEYS", "RESULTS", "COMMANDS", "COMPLETIONS"), read, counted):
             if got != want:
-                sb.error(f"{name} reads {got}, the testbench counted {want}")
+                self.sb.error(f"{name} reads {got}, the testbench counted {want}")
 
     async def drain(self, limit=50_000):
         """Wait until every queued key has its result and every command its completion."""
