@@ -13,7 +13,11 @@ The fixes are those of the specification (the interface specification and the ar
 and the last column names the test that covers each one, or says plainly that there is none.
 
 A test named ``review[case]`` is the pytest item ``test_review[case]`` of ``dv/top/test_top_review.py``,
-which runs the cocotb test of that name on the small build. The verification plan describes each test.
+which runs the cocotb test of that name on the small build. In the same way ``faults[case]``,
+``unit_fault[case]`` and ``acl[case]`` are items of ``test_top_faults.py``, ``test_top_unit_faults.py``
+and ``test_top_acl.py``. All of them run on the small build except ``acl[uc3_acl_replace]``, which
+runs on the full-size build. A proof is named by its task in ``make formal``. The verification plan
+describes each test.
 
 Findings
 --------
@@ -35,7 +39,7 @@ Findings
      - Every access of a command, fills included, goes through one queue and is performed in posting
        order, each in a bubble no older than the one of the previous access. The commit is the
        command's last access, so the queue order alone keeps every fill ahead of it at every key.
-       ``make formal`` proves the ordering (``formal/arbiter``).
+       The ``maint_order.prove`` task of ``make formal`` proves the ordering (``formal/arbiter``).
      - ``review[dr01_large_copy]``: a 30th prefix is added to a node holding 29, and later ones are
        added and removed beside it, at full key rate with every result checked against the commit log.
        The ordering checker bound to the arbiter asserts the same rule in every simulation.
@@ -56,8 +60,8 @@ Findings
      - The completion reports the commit point, the number of keys accepted before the bubble that
        performed the visible write. Keys from that number on see the command and earlier keys do not.
      - ``review[dr03_cpl_backpressure]``: route changes under random completion backpressure with long
-       holds, every result checked by commit point. The route-change test of ``test_top_traffic``
-       checks the same rule.
+       holds, every result checked by commit point. ``test_top_traffic::test_route_changes`` (full
+       size) and ``test_route_changes_small`` check the same rule.
    * - DR-04
      - With credits equal to a 64-entry result FIFO and L = 50, one 100-cycle result stall leaves 64
        results in flight and queued for good, so every later key leaves 64 cycles after acceptance.
@@ -86,9 +90,11 @@ Findings
        breadth-first search bounded by a bucket-read budget and the move limit.
      - ``dv/unit/cuckoo`` ``test_fill_to_failure`` fills the small table to its first TABLE_FULL
        (499 of 512 slots), and ``test_move_limit`` runs chains of exactly the move limit (OK) and one
-       longer (TABLE_FULL, table unchanged). ``dv/model/tests/test_route_tables.py`` fills the
-       full-size table with 65,536 random host routes in the model of the search. The full-size
-       fill has not been run on the RTL.
+       longer (TABLE_FULL, table unchanged). ``test_full_size_fill`` of
+       ``dv/model/tests/test_route_tables.py`` fills the full-size table with 65,536 random host
+       routes in the model of the search. On the RTL the full-size fill runs only outside
+       ``make test``, in ``make hostfill`` (``test_cuckoo_fill_full``), and the README gives its
+       figures.
    * - DR-07
      - A scrubber that takes one bubble per 1,024 cycles lets only 1,023 keys in per 1,024 clocks.
      - Requirement missed
@@ -105,13 +111,14 @@ Findings
      - Minor (budget)
      - While a command executes, its executor requests a bubble at every phase 7.
      - ``review[dr08_update_time]`` prints the clocks per route command and holds them to the
-       1,600-clock average. The mixed workload figure is measured by ``test_top_traffic``.
+       1,600-clock average. The mixed workload figure is measured by
+       ``test_top_traffic::test_route_changes`` on the full-size build.
    * - DR-09
      - A flipped bit in a long-prefix flop entry turns a true match into a miss, and a shorter route
        wins silently.
      - Requirement missed
      - Superseded by DR-14.
-     - Not yet built (long-prefix table). No test yet.
+     - As DR-14 (``unit_fault[long_prefix_errors]``).
    * - DR-10
      - A copy of a child block reads a sibling node word with a double-bit error and writes the
        decoder output into the new block under a fresh valid codeword. Later keys read wrong bits with
@@ -142,8 +149,8 @@ Findings
        pipeline.
      - ``faults[faults_inject_burst]`` injects into node words during a burst of route changes, and
        ``unit_fault[counter_errors]`` injects into a counter hit every clock with every read
-       checked. The bound checker of the arbiter asserts that no other requester posts between an
-       inject's read and its write.
+       checked. The scrub order checker bound to the arbiter asserts that no other write is posted
+       between an inject's read and its write.
    * - DR-13
      - A command reads a result word while the previous command's write to the same word still
        waits for its bubble. The read returns the old word, the second command writes it back, and
@@ -198,8 +205,8 @@ Findings
      - Requirement missed
      - The route engine signals done only after the fabric reports the commit performed, so the
        completion carries the commit bubble's key number and waits for that bubble to retire.
-     - ``review[dr03_cpl_backpressure]`` and the route-change test of ``test_top_traffic``, which
-       check every key against the reported commit points.
+     - ``review[dr03_cpl_backpressure]``, ``test_top_traffic::test_route_changes`` and
+       ``test_route_changes_small``, which check every key against the reported commit points.
    * - DR-19
      - Found in the review of the RTL. In a full bank a delete takes the order-j reserve and frees a
        block of order j or larger. With the reserve refilled only by a freed block of the same
@@ -208,7 +215,7 @@ Findings
      - A missing reserve is refilled from the free pool, splitting a larger block, ahead of any
        request.
      - ``dv/unit/alloc`` ``deletes_at_exhaustion`` (60 deletes at exhaustion, 24 refills by a split,
-       worst 20 cycles from request to response), and the allocator proof of ``make formal`` at 64
+       worst 20 cycles from request to response), and ``buddy_alloc.prove`` of ``make formal`` at 64
        words, which includes the refill steps.
    * - DR-20
      - Measured by ``make synth``. The perform decision compared the head's ``min_seq`` with the slot
@@ -217,16 +224,17 @@ Findings
      - Requirement missed (clock)
      - Each memory decides from the slot one stage before its access stage and drives the macro
        controls from registers, and each unit has its own registered copy of the head.
-     - The ordering proof (``formal/arbiter``) and every top-level test. ``make synth`` shows the
-       perform registers at +1,436.8 ps; the clock is still missed on the unbuffered tile nets (see
-       the README).
+     - ``maint_order.prove`` (``formal/arbiter``) and every top-level test. ``make synth`` showed the
+       perform registers at +1,436.8 ps, and the later whole-block run meets 2,500 ps before
+       placement (synthesis note, section Whole block at full size).
    * - DR-21
      - Found while building the scrubber. A scrub access waiting in the queue counted as pending
        maintenance, so the intake inserted phase-7 bubbles for it and took key slots.
      - Requirement missed
      - The arbiter counts the scrub accesses in its head and queue, and the intake sees the queue as
        busy only while it holds something else.
-     - ``faults[faults_scrub_line_rate]``, and the queue-busy check of ``dv/unit/fabric``.
+     - ``faults[faults_scrub_line_rate]``, and the queue-busy check in the arbiter cases of
+       ``test_fabric`` (``dv/unit/fabric``).
    * - DR-22
      - Found while building the long-prefix engine. A delete that writes the compare array first and
        the golden copy second lets a repair reload between the two writes bring the deleted route
@@ -280,7 +288,7 @@ Findings
      - The compare is a pipeline: per-entry syndromes and corrected fields are registered a stage
        ahead of the masked compare, and the length select is a registered tree. Single-bit errors
        are still corrected before the compare and double-bit errors still give LOOKUP_ERROR.
-     - ``dv/unit/hostlp``, ``test_unit_fault[long_prefix_errors]``, the full-size synthesis of
+     - ``dv/unit/hostlp``, ``unit_fault[long_prefix_errors]``, the full-size synthesis of
        ``uaru_long_prefix`` and ``make synth`` of the whole block, where the route lookup unit that
        holds the compare has +696.8 ps before placement.
    * - CR-05
@@ -291,8 +299,8 @@ Findings
        M40 still survives them, and the unbounded counter proof passes with it, because every access
        that writes sets its own error pattern, so the changed default is never stored. ``M40.eqy``
        proves the mutant equivalent, and the waiver is gone.
-     - ``flip_then_increment``, ``test_top_counters``, ``M40.eqy`` in ``make mutants``, and the
-       counter forwarding proof of ``make formal``.
+     - ``dv/unit/stats`` ``flip_then_increment``, ``test_top_counters``, ``M40.eqy`` in
+       ``make mutants``, and ``counter_forward.prove`` of ``make formal``.
    * - CR-06
      - The long-prefix repair cases (the unit case ``long_prefix_errors_repaired`` and the top-level
        ``test_hostlp_repair``) fail, one of them for an unknown cause.
@@ -301,7 +309,8 @@ Findings
        model dropped a repaired entry instead of reloading it from the golden copy, and the top-level
        test kept a second model of the repair. The model now reloads from the golden word and the
        test uses the reference model.
-     - ``dv/unit/hostlp`` case ``long_prefix_errors_repaired`` and ``test_hostlp[test_hostlp_repair]``.
+     - ``dv/unit/hostlp`` case ``long_prefix_errors_repaired`` and
+       ``test_top_hostlp::test_hostlp[test_hostlp_repair]``.
    * - CR-07
      - CI ran the tests one at a time and took 4,460 s on 8 cores, so with coverage and formal added
        it would pass the 120-minute limit on a smaller machine.
@@ -333,11 +342,14 @@ Findings
        a repair write to a marked entry or to an entry with either copy written since the repair's
        golden read. Keys below the commit point keep seeing the broken entry.
      - ``dv/unit/hostlp`` ``long_prefix_repair_waits_for_commit`` (three orders), two assertions
-       in the long-prefix checker, ``test_long_prefix[test_lp_repair_commit_point]`` and
+       in the long-prefix checker, and the items
+       ``test_top_long_prefix::test_long_prefix[test_lp_repair_commit_point]`` and
        ``test_long_prefix[test_lp_repair_golden_rewrite]``.
 
 Results
 -------
 
-The covered-by column names tests, not results. Every test named above is part of ``make test``,
-and a test that fails is listed in the known issues of the README with its reason.
+The covered-by column names tests, not results. Every test named above is part of ``make test``
+except the proofs (``make formal``), ``M40.eqy`` (``make mutants``), the synthesis runs
+(``make synth``) and the CI run (``.ci/run``). A test that fails is listed in the known issues of
+the README with its reason.

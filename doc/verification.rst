@@ -62,10 +62,11 @@ Every run uses a fixed seed. Verilator 5.052 builds the design with ``--assert``
 no test depends on the initial contents of a flop. The bound checker modules of ``rtl/sva.f`` are part
 of every build, and a failing assertion fails the test.
 
-Two builds are used. The full-size build (``build/top_full``) runs the line-rate and route-change
-tests, which measure the requirement's figures. The small build (``build/top_small``, with
-``UARU_SIZE_SMALL`` defined) has the same formats and latency with far smaller tables, so init takes
-about 2,100 cycles instead of 131,000 and a bank can be filled in a short test.
+Two builds are used. The full-size build (``build/top_full``) runs the five top-level tests marked
+full in the table below, which measure the requirement's figures or need full-size tables. The
+small build (``build/top_small``, with ``UARU_SIZE_SMALL`` defined) has the same formats and latency
+with far smaller tables, so init takes about 2,100 cycles instead of 131,000 and a bank can be
+filled in a short test.
 
 Reference model
 ---------------
@@ -118,11 +119,16 @@ Tests
      - What it checks
    * - ``dv/model/tests``
      - none
-     - The model against hand-worked cases
+     - The model against hand-worked cases, file by file under unit and model tests below
+   * - ``test_scoreboard``
+     - none
+     - The scoreboard against hand-made events. It must hold results until a pending command's commit
+       point and catch a wrong one, a commit point out of its bounds, a completion too early for the
+       keys below its commit point, a duplicated or lost result, a wrong counter total, and a
+       long-prefix repair that shows a command ahead of its commit point
    * - ``dv/unit/*``
      - unit
-     - Units on their own (fabric, intake and next hop, host interface, trie, update engine), by their
-       designers
+     - Units on their own, file by file under unit and model tests below
    * - ``dv/unit/common/test_sram.py``
      - unit
      - The one-port and two-port SRAM wrappers at 24 shapes (flops, one row, up to 12 rows, up to 18
@@ -141,6 +147,14 @@ Tests
      - Use case 2. 200 inserts, deletes and next-hop changes under traffic, including the /0 route,
        deletes that empty a node and inserts covering longer prefixes, with random completion
        backpressure. Average clocks per update against 1,600
+   * - ``test_top_traffic::test_line_rate_small`` and ``test_route_changes_small``
+     - small
+     - The same two tests with the small workload (150 prefixes and 20 groups, then 100 prefixes and
+       60 changes) and the same assertions
+   * - ``test_top_traffic::test_smoke_small``
+     - small
+     - A short run of both use cases (60 prefixes, a second ROUTE_ADD completing EXISTS, 1,500 keys
+       under result backpressure, 30 changes under completion backpressure)
    * - ``test_top_reset::test_reset_mid_traffic``
      - small
      - Three resets: with keys and commands flowing under random backpressure, with both output ports
@@ -160,6 +174,10 @@ Tests
      - small
      - The cases of the design review that the built blocks can show, listed below, and a prefix
        length sweep
+   * - ``test_top_review::test_stride_values``, ``test_child_address_by_popcount``,
+       ``test_internal_bits`` and ``test_errlog_entry_fields``
+     - none
+     - The trie walk and error log helpers of ``review_support.py`` against hand-worked values
    * - ``test_top_gaps::test_gap[...]``
      - small
      - Single-bit errors in a trie node, a result word and a member slot corrected under traffic with
@@ -234,6 +252,11 @@ Tests
      - full
      - The range case on the host slot banks, whose 12,288 buckets are the one depth of the full-size
        build that is not a power of two
+   * - ``dv/gate/test_gate.py::test_gate_small``
+     - netlist
+     - The synthesized small netlist in Icarus: next hops, an ECMP group and routes loaded, then keys
+       with and without result backpressure, every result checked and no unknown control output after
+       reset. Run by ``make gate`` from ``make pnr``, not by ``make test``
    * - ``test_top_counters::test_counter_inject_window``
      - small
      - DR-12 in the forwarding window. A rule counter and a next-hop counter each take four one-bit and
@@ -318,6 +341,121 @@ Every test prints its measured figures and asserts them against the requirement'
 also assert that their own case was reached (for example, that keys crossed the node being copied,
 that the result port stalled, or that a key matched each prefix length), so a case that is silently
 missed fails the test.
+
+Unit and model tests
+--------------------
+
+The unit benches build one unit or a few with their bound checkers and check them against a Python
+model. A bench marked full is built with the full-size tables. The model tests need no build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``dv/unit/alloc/test_alloc.py::test_buddy_alloc[128]`` and ``[256]``
+     - unit
+     - The bank allocator against a buddy model: initial state, random fill and drain, frees beside
+       allocations, reserve refills, and deletes at exhaustion within the response bound
+   * - ``dv/unit/alloc/test_alloc.py::test_reclaim_queue``
+     - unit
+     - The reclaim queue: release order after the grace period, sequence wrap, and a full queue
+   * - ``dv/unit/common/test_ecc_ram.py::test_ecc_ram[flops]`` and ``[macros]``
+     - unit
+     - The ECC memory wrapper: the perform rule, raw accesses and error reports case by case, random
+       traffic with planted errors, and a reset in mid-traffic
+   * - ``dv/unit/common/test_fifo_sync.py::test_fifo_sync``
+     - unit
+     - The FIFO under random pushes and pops, and the reset synchronizer (immediate assertion,
+       release after two edges)
+   * - ``dv/unit/common/test_secded.py::test_secded``
+     - unit
+     - SECDED encode and decode, exhaustive at 8 bits and random with single and double errors at
+       every table width
+   * - ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo``
+     - unit
+     - The host and long-prefix update engines against the cuckoo model: fill to the first
+       TABLE_FULL, move limit, bucket budget, duplicates, moved routes, an abort between moves,
+       search errors, the long-prefix write order, reset in mid-search and mixed tables
+   * - ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``
+     - full
+     - The host table fill at full size, marked ``long`` and run by ``make hostfill`` only
+   * - ``dv/unit/fabric/test_fabric.py::test_fabric[...]``
+     - unit
+     - Nine cases on the maintenance arbiter (ordering, upstream after downstream, sequence wrap,
+       reset in mid-traffic, and the queue-busy output), the init engine and the error logs
+   * - ``dv/unit/front/test_front.py::test_intake_and_output``
+     - full
+     - The key intake and result output: ready after init, full rate and flow hash, 7 keys in 8
+       clocks with maintenance pending, exact L under backpressure, reset in traffic
+   * - ``dv/unit/front/test_front.py::test_nexthop``
+     - unit
+     - The next-hop unit: forwarding and ECMP, writes under traffic, ECC errors, ACL merging and
+       pointers beyond their tables
+   * - ``dv/unit/host/test_host_if.py::test_host_if[full]`` and ``[small]``
+     - full, unit
+     - The host interface: CSRs from the first cycle after reset, pulses, counters and ``irq``,
+       malformed commands, table and memory commands, commit points, completion backpressure and
+       retire waits, random mixes, reset in traffic and index limits (four of the eleven cases at
+       the small size)
+   * - ``dv/unit/hostlp/test_hostlp.py::test_hostlp_small``
+     - unit
+     - Host and long-prefix lookups against the model, maintenance reads and updates, long-prefix
+       repair and its wait for a route command's commit, host slot errors and reset in traffic
+   * - ``dv/unit/hostlp/test_hostlp.py::test_hostlp_full``
+     - full
+     - The lookup case at full size
+   * - ``dv/unit/scrub/test_scrub.py::test_scrub[...]``
+     - unit
+     - Nine cases on the scrubber and MEM_INJECT: walk order and wrap, rate and enable, write-back
+       of corrected words only, the drop rule, the starvation timer, reset in mid-scrub, inject bit
+       positions and checks, and an inject beside a scrub and a reset
+   * - ``dv/unit/stats/test_stats.py::test_stats[flops]`` and ``[macros]``
+     - unit
+     - The counter banks: one index hit every cycle and read and cleared between keys, random traffic
+       with every access kind, a poisoned word, a flip followed by an increment at every distance of
+       the forwarding window, and reset in traffic
+   * - ``dv/unit/trie/test_route_lookup.py::test_route_lookup``
+     - full
+     - The route lookup against a brute-force longest match, planted errors, reset in traffic, writes
+       seen in key order, a host route over a bad result word, and pointers beyond the banks
+   * - ``dv/unit/trie/test_trie_level.py::test_trie_level[1]``, ``[3]``, ``[5]`` and ``[10]``
+     - unit
+     - Two chained trie levels against a reference with random and directed node words
+   * - ``dv/unit/update/test_route_engine.py::test_route_engine``
+     - unit
+     - The trie update engine: the /0 route, random mixes, update rate, cascades and covering inserts,
+       OUT_OF_MEMORY, ECC aborts, wide copies, reset in mid-command and deletes at exhaustion
+   * - ``dv/unit/aclleaf/test_aclleaf.py::test_acl_leaf``
+     - unit
+     - The leaf matcher: random rules, port edges, prefix lengths, field masks, every slot mask, ties,
+       lane errors and counted rule ids beyond the table
+   * - ``dv/unit/aclwalk/test_acl_walk.py::test_acl_walk``
+     - unit
+     - The ACL walker: random, deep and wide trees, ACL command checks, scrub bubbles, reset in
+       traffic and pointers beyond their tables
+   * - ``dv/model/tests/test_model.py``
+     - none
+     - Hand-worked cases of key bits, flow hash, SECDED, longest match, ECMP selection, result
+       fields, command beats, statuses and commit logs
+   * - ``dv/model/tests/test_model_units.py``
+     - none
+     - Host bucket, route sources, ACL priority, fields, statuses and switch, word layouts, counter
+       reads and MEM_INJECT on tracked words
+   * - ``dv/model/tests/test_model_faults.py`` and ``test_model_raw.py``
+     - none
+     - The model's error rules (host, long-prefix repair windows, ACL walks) and the outcome of every
+       raw MEM_WRITE into a managed table
+   * - ``dv/model/tests/test_acl_tree.py``
+     - none
+     - The ACL tree builder against a linear search of its rules, a lost rule copy caught, a rebuild
+       beside the live tree, and the commands that load a tree
+   * - ``dv/model/tests/test_route_tables.py``
+     - none
+     - CRC-32C, 65,536 random host routes placed in the full-size table by the model's search, and
+       every move of a fill keeping the other routes findable
 
 Cover points
 ------------
@@ -406,13 +544,16 @@ that does not parse, a failed merge and a failed test all fail ``make coverage``
 Running the tests
 -----------------
 
-``make test`` runs ``build/venv/bin/python -m pytest -n $(JOBS) -m "not long" dv`` with
-pytest-xdist, one worker per core by default (``make test JOBS=3`` for fewer). It collects the model
-tests, the unit tests and every top-level test except those marked ``long``. The one such test is
-``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host table fill at full size, which
-simulates several million clocks and runs outside CI with ``make hostfill``. One file runs alone with ``build/venv/bin/python -m pytest
-dv/top/test_top_reset.py``, and one review case with ``-k dr10``. A failing cocotb test fails its
-pytest item, and the simulator log is kept in ``build/top_small/runs`` or ``build/top_full/runs``.
+``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
+-m "not long" --ignore=dv/gate dv`` with pytest-xdist, one worker per core by default (``make test
+JOBS=3`` for fewer). It collects 202 tests: the model tests, the scoreboard tests, the unit tests and
+every top-level test except those marked ``long`` and the netlist test in ``dv/gate``. The one
+``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host table fill at
+full size, which simulates several million clocks and runs outside CI with ``make hostfill``. The
+netlist test needs a synthesized netlist and runs from ``make gate``. One file runs alone with
+``build/venv/bin/python -m pytest dv/top/test_top_reset.py``, and one review case with ``-k dr10``.
+A failing cocotb test fails its pytest item, and the simulator log is kept in
+``build/top_small/runs`` or ``build/top_full/runs``.
 
 Tests share their Verilator builds. ``dv/conftest.py`` wraps the build step of the cocotb runner, so
 a build folder is locked while it is built and a build whose sources, arguments and tool versions
@@ -532,10 +673,50 @@ cores the critical path is the route lookup build followed by the full-size top-
 its longest simulation, and we estimate it at 15 to 20 minutes. Both are estimates, not
 measurements.
 
+The suite has grown since that run to 202 tests, among them 62 small and 5 full-size top-level
+tests. The latest ``.ci/run`` on eight cores ran all of them on the coverage builds, and all passed.
+Its ``make coverage`` gave 99.5 % line (1,070 of 1,075 points) and 98.1 % branch (1,410 of 1,438)
+coverage with all 60 cover points hit, the figures that the README gives. The CPU times above
+were not measured again in that run.
+
+Proofs and mutants
+------------------
+
+``make formal`` runs the twelve SymbiYosys tasks of ``FORMAL_TASKS`` in the Makefile. The formal
+note gives each harness and property, and its section Runs gives the result and time of every
+task. In the run recorded there, every task passed. The prove tasks hold unbounded, the bounded
+task found no failure in 30 cycles, and the cover tasks reached all their covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tasks
+     - What they check
+   * - ``maint_order.prove``, ``maint_order.cover``
+     - The maintenance queue's ordering rule, posting order, no lost access and the progress bound
+       (``formal/arbiter``)
+   * - ``result_path.order``, ``result_path.latency``, ``result_path.cover``
+     - Key order, credits, at most L + 1 keys outstanding and exact L from the key port to the
+       result port (``formal/output``)
+   * - ``intake_ready.prove``, ``intake_ready.cover``
+     - Key ``tready`` independent of every input in the same cycle (``formal/output``)
+   * - ``buddy_alloc.prove``, ``buddy_alloc.bmc30``
+     - The bank allocator with its delete reserve, unbounded at 64 words and 30 cycles at 16 words
+   * - ``reclaim_queue.prove``
+     - The reclaim queue at 4 entries
+   * - ``counter_forward.prove``, ``counter_forward.cover``
+     - Counter values, error flags, response timing and done pulses of one counter bank under every
+       access kind, flips included (``formal/stats``)
+
+``make mutants`` applies every row of ``dv/mutants/mutants.csv`` to a copy of the RTL and runs the
+test that the row names. The table holds 37 mutants, and every test it names is collected by
+``make test``. It records 35 of them killed, while M36 and M40 survive and are proved equivalent
+by their ``eqy`` runs. The mutation note describes the method and the runs.
+
 Not yet covered
 ---------------
 
-- The formal proofs are described in the formal note and the mutants in the mutation note.
 - The host table at full size is filled only outside CI, by ``make hostfill`` in the unit bench of the
   route engine with an emulated fabric. One run puts 65,536 random routes into the empty table
   through the RTL. The insert time at 50 % and 90 % load is taken over the last 1,024 inserts to
