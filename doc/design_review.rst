@@ -89,8 +89,8 @@ Findings
      - 12K buckets per way (about two thirds load at 64K routes), bucket index by multiply-shift, and a
        breadth-first search bounded by a bucket-read budget and the move limit.
      - ``dv/unit/cuckoo`` ``test_fill_to_failure`` fills the small table to its first TABLE_FULL
-       (499 of 512 slots), and ``test_move_limit`` runs chains of exactly the move limit (OK) and one
-       longer (TABLE_FULL, table unchanged). ``test_full_size_fill`` of
+       (492 of 512 slots on this RTL), and ``test_move_limit`` runs chains of exactly the move limit
+       (OK) and one longer (TABLE_FULL, table unchanged). ``test_full_size_fill`` of
        ``dv/model/tests/test_route_tables.py`` fills the full-size table with 65,536 random host
        routes in the model of the search. On the RTL the full-size fill runs only outside
        ``make test``, in ``make hostfill`` (``test_cuckoo_fill_full``), and the README gives its
