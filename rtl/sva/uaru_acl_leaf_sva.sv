@@ -4,16 +4,19 @@
 module uaru_acl_leaf_sva
   import uaru_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
+    input logic                           clk,
+    input logic                           rst_n,
     // Only the slot, family, apply, error, leaf and mask are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input acl_walk_out_t                walk_leaf_req_s32,
+    input acl_walk_out_t                  walk_leaf_req_s32,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [AclLanes-1:0] lane_read_s32,
-    input logic          [AclLanes-1:0] lane_done_valid,
-    input logic                         valid_s41,
-    input acl_out_t                     leaf_nexthop_acl_s42
+    input logic          [  AclLanes-1:0] lane_read_s32,
+    input logic          [  AclLanes-1:0] lane_done_valid,
+    input logic                           valid_s37,
+    input logic          [2*AclLanes-1:0] half_enable_s35,      // bit 2 * lane + half
+    input logic          [2*AclLanes-1:0] candidate_match_s37,  // same order
+    input logic                           valid_s41,
+    input acl_out_t                       leaf_nexthop_acl_s42
 );
 
   localparam int unsigned Depth = StageAclOut - 1 - StageAclLane;
@@ -58,6 +61,12 @@ module uaru_acl_leaf_sva
       walk_leaf_req_s32.key.slot.valid, Depth
   ));
 
+  // CANDIDATES
+  // Lane words that no key of this slot read are stale or never written, so
+  // only an enabled half may match
+  a_match_needs_enabled_half :
+  assert property (valid_s37 |-> (candidate_match_s37 & ~$past(half_enable_s35, 2)) == '0);
+
   // RESULT
   a_hit_needs_apply :
   assert property (leaf_nexthop_acl_s42.hit |-> leaf_nexthop_acl_s42.apply
@@ -89,6 +98,35 @@ bind uaru_acl_leaf uaru_acl_leaf_sva u_acl_leaf_sva (
       lane_done[2].valid,
       lane_done[1].valid,
       lane_done[0].valid
+    }),
+    .valid_s37(valid_q[StageLaneWord+2]),
+    .half_enable_s35({
+      half_enable_q[StageLaneWord][7],
+      half_enable_q[StageLaneWord][6],
+      half_enable_q[StageLaneWord][5],
+      half_enable_q[StageLaneWord][4],
+      half_enable_q[StageLaneWord][3],
+      half_enable_q[StageLaneWord][2],
+      half_enable_q[StageLaneWord][1],
+      half_enable_q[StageLaneWord][0]
+    }),
+    .candidate_match_s37({
+      candidate_s37[15].match,
+      candidate_s37[14].match,
+      candidate_s37[13].match,
+      candidate_s37[12].match,
+      candidate_s37[11].match,
+      candidate_s37[10].match,
+      candidate_s37[9].match,
+      candidate_s37[8].match,
+      candidate_s37[7].match,
+      candidate_s37[6].match,
+      candidate_s37[5].match,
+      candidate_s37[4].match,
+      candidate_s37[3].match,
+      candidate_s37[2].match,
+      candidate_s37[1].match,
+      candidate_s37[0].match
     }),
     .valid_s41(valid_q[StageAclOut-1]),
     .leaf_nexthop_acl_s42(leaf_nexthop_acl_s42)
