@@ -19,6 +19,9 @@ module uaru_error_queue_sva #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !(push && merge));
 
+  // The newest entry is compared and counted only while the queue holds it
+  assert property (@(posedge clk) disable iff (!rst_n) merge |-> count != '0);
+
   assert property (@(posedge clk) disable iff (!rst_n)
     !clear && push && !pop_head |-> count < CountW'(Depth));
 
