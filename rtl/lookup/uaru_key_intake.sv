@@ -65,7 +65,6 @@ module uaru_key_intake
   key_t key_s0;
   /* verilator lint_on UNUSEDSIGNAL */
   logic accept_s0;
-  logic bubble_s0;
 
   assign key_s0 = key_t'(s_key_axis_tdata);
   assign accept_s0 = s_key_axis_tvalid && s_key_axis_tready;
@@ -120,15 +119,34 @@ module uaru_key_intake
   // Latency clocks later.
   logic [CreditW-1:0] credit_count_q;
   logic [CreditW-1:0] credit_count_next;
+  logic credit_fits_up;
+  logic credit_fits_same;
+  logic credit_fits_down;
+  logic credit_fits;
   logic ready_next;
+  logic capture_enable_s0;
+
+  // The limit is compared for each next count before the handshakes are
+  // known, so that tvalid and the result tready reach the ready register
+  // through a multiplexer and not through the counter.
+  assign credit_fits_up   = credit_count_q < CreditW'(Latency);
+  assign credit_fits_same = credit_count_q <= CreditW'(Latency);
+  assign credit_fits_down = CreditW'(credit_count_q - 1'b1) <= CreditW'(Latency);
 
   always_comb begin
     credit_count_next = credit_count_q;
-    if (accept_s0 && !output_intake_release) credit_count_next = credit_count_q + 1'b1;
-    if (!accept_s0 && output_intake_release) credit_count_next = credit_count_q - 1'b1;
+    credit_fits = credit_fits_same;
+    if (accept_s0 && !output_intake_release) begin
+      credit_count_next = credit_count_q + 1'b1;
+      credit_fits = credit_fits_up;
+    end
+    if (!accept_s0 && output_intake_release) begin
+      credit_count_next = credit_count_q - 1'b1;
+      credit_fits = credit_fits_down;
+    end
   end
 
-  assign ready_next = init_done_next && (credit_count_next <= CreditW'(Latency)) && !forced_next;
+  assign ready_next = init_done_next && credit_fits && !forced_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit_count_q <= '0;
@@ -140,35 +158,28 @@ module uaru_key_intake
     else if (init_done_next) s_key_axis_tready <= ready_next;
   end
 
-  // ---------------------------------------------------------------------------
-  // NUMBERING
-  // ---------------------------------------------------------------------------
-  // A key's slot carries the seq that the next bubble will take.
-  logic [KeyNumW-1:0] key_count_q;
-  logic [BubbleSeqW-1:0] bubble_seq_q;
-
-  assign bubble_s0 = init_done_q && !accept_s0;
-
+  // A copy of the ready register enables the capture registers, so that
+  // tvalid does not drive their enables and the port does not carry their
+  // load. Its enable differs from the ready register's only in states that
+  // are never reached, which keeps synthesis from merging the two.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) key_count_q <= '0;
-    else if (accept_s0) key_count_q <= key_count_q + 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bubble_seq_q <= BubbleSeqW'(1);
-    else if (bubble_s0) bubble_seq_q <= bubble_seq_q + 1'b1;
+    if (!rst_n) capture_enable_s0 <= 1'b0;
+    else if (init_done_next || capture_enable_s0) capture_enable_s0 <= ready_next;
   end
 
   // ---------------------------------------------------------------------------
   // SLOT PIPELINE
   // ---------------------------------------------------------------------------
-  logic  valid_s1;
-  logic  valid_s2;
-  logic  valid_s3;
-  logic  valid_s4;
+  logic valid_s1;
+  logic valid_s2;
+  logic valid_s3;
+  logic valid_s4;
   slot_t slot_s1;
   slot_t slot_s2;
   slot_t slot_s3;
+
+  logic [KeyNumW-1:0] key_num_s0;
+  logic [BubbleSeqW-1:0] seq_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,9 +195,15 @@ module uaru_key_intake
     end
   end
 
+  // A key's slot carries the seq that the next bubble will take. Both numbers
+  // are counted on from the slot in stage 1, not in counters of their own, so
+  // that tvalid does not reach a carry chain.
+  assign key_num_s0 = valid_s1 ? slot_s1.key_num + KeyNumW'(slot_s1.key) : '0;
+  assign seq_s0 = valid_s1 ? slot_s1.seq + BubbleSeqW'(!slot_s1.key) : BubbleSeqW'(1);
+
   always_ff @(posedge clk) begin
     if (init_done_q)
-      slot_s1 <= '{valid: 1'b1, key: accept_s0, seq: bubble_seq_q, key_num: key_count_q};
+      slot_s1 <= '{valid: 1'b1, key: accept_s0, seq: seq_s0, key_num: key_num_s0};
   end
 
   always_ff @(posedge clk) begin
@@ -228,8 +245,10 @@ module uaru_key_intake
   logic [DscpW-1:0] dscp_s1;
   logic [TcpFlagsW-1:0] tcp_flags_s1;
 
+  // A beat is captured in every ready cycle. Only an accepted one is read,
+  // because stage 1 uses it only in a key slot.
   always_ff @(posedge clk) begin
-    if (accept_s0) begin
+    if (capture_enable_s0) begin
       tag_s1 <= key_s0.tag;
       class_s1 <= key_s0.ingress_class;
       family_s1 <= key_s0.family;

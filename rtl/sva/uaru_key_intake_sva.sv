@@ -10,6 +10,7 @@ module uaru_key_intake_sva
     input logic                        rst_n,
     input logic                        s_key_axis_tvalid,
     input logic                        s_key_axis_tready,
+    input logic                        capture_enable_s0,
     input logic                        output_intake_release,
     input slot_t                       intake_fabric_slot_s1,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -43,6 +44,8 @@ module uaru_key_intake_sva
   assert property (credit_count_q <= CreditW'(Latency + 1));
   a_release_has_key :
   assert property (output_intake_release |-> credit_count_q != '0);
+  a_capture_is_ready :
+  assert property (capture_enable_s0 == s_key_axis_tready);
 
   // FORCED BUBBLES
   a_forced_not_ready :
@@ -116,6 +119,7 @@ bind uaru_key_intake uaru_key_intake_sva u_key_intake_sva (
     .rst_n                   (rst_n),
     .s_key_axis_tvalid       (s_key_axis_tvalid),
     .s_key_axis_tready       (s_key_axis_tready),
+    .capture_enable_s0       (capture_enable_s0),
     .output_intake_release   (output_intake_release),
     .intake_fabric_slot_s1   (intake_fabric_slot_s1),
     .intake_route_key_s4     (intake_route_key_s4),
