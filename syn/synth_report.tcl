@@ -156,3 +156,139 @@ foreach unit [lsort [array names unit_registers]] {
   puts $out [format "%-64s %8d %16s" $unit $unit_registers($unit) [slack_text $unit_slack($unit)]]
 }
 close $out
+
+# PORT GROUPS
+# The worst path of each port group of uaru_top, one line per group, in three
+# parts: inputs to registers and macros, registers and macros to outputs, and
+# inputs to outputs. Internal endpoints are clocked by clk and the ports by
+# clk_io, so the clocks tell the parts apart. The depth counts every cell
+# between the launch and the capture point, buffers and inverters included.
+# A port in no group fails the script, and so does a group with inputs but no
+# timed path from them or with outputs but no timed path to them.
+set port_groups {
+  key        s_key_axis_
+  result     m_result_axis_
+  command    s_cmd_axis_
+  completion m_cpl_axis_
+  CSR        s_csr_axil_
+  interrupt  irq
+}
+
+proc port_group_of { name } {
+  global port_groups
+  foreach { group prefix } $port_groups {
+    if { [string match "${prefix}*" $name] } {
+      return $group
+    }
+  }
+  return ""
+}
+
+# The launch point is the register whose clock pin is on the path, or else
+# the input port where the path begins.
+proc path_launch { pins } {
+  foreach pin $pins {
+    if { ![$pin is_top_level_port] && [get_property $pin is_register_clock] } {
+      return [get_full_name [$pin instance]]
+    }
+  }
+  return [get_full_name [lindex $pins end]]
+}
+
+proc path_levels { pins launch } {
+  array set cells {}
+  foreach pin $pins {
+    if { [$pin is_top_level_port] || ![$pin is_driver] } {
+      continue
+    }
+    set cell [get_full_name [$pin instance]]
+    if { $cell ne $launch } {
+      set cells($cell) 1
+    }
+  }
+  return [array size cells]
+}
+
+proc path_text { from to } {
+  set ends [find_timing_paths -from $from -to $to -path_delay max -corner WC \
+    -group_path_count 1 -endpoint_path_count 1]
+  if { [llength $ends] == 0 } {
+    return ""
+  }
+  set path_end [lindex $ends 0]
+  set pins [[$path_end path] pins]
+  set launch [path_launch $pins]
+  return [format "%s ps %s to %s, depth %d" [sta::format_time [$path_end slack] 1] \
+    $launch [get_full_name [$path_end pin]] [path_levels $pins $launch]]
+}
+
+set port_errors {}
+set out [open $report_file a]
+puts $out "\nPort groups, worst setup path at WC"
+if { $::env(DESIGN_NAME) ne "uaru_top" } {
+  puts $out "The port groups are reported for uaru_top only."
+  close $out
+} else {
+  array set group_inputs {}
+  array set group_outputs {}
+  foreach port [get_ports *] {
+    set name [get_full_name $port]
+    if { $name eq "clk" || $name eq "rst_n" } {
+      continue
+    }
+    set group [port_group_of $name]
+    if { $group eq "" } {
+      lappend port_errors "port $name matches no group"
+      continue
+    }
+    if { [get_property $port direction] eq "input" } {
+      lappend group_inputs($group) $port
+    } else {
+      lappend group_outputs($group) $port
+    }
+  }
+
+  set core_clock [get_clocks clk]
+  foreach { group prefix } $port_groups {
+    set inputs {}
+    set outputs {}
+    if { [info exists group_inputs($group)] } {
+      set inputs $group_inputs($group)
+    }
+    if { [info exists group_outputs($group)] } {
+      set outputs $group_outputs($group)
+    }
+    if { [llength $inputs] == 0 && [llength $outputs] == 0 } {
+      lappend port_errors "group $group matches no port"
+      continue
+    }
+
+    set parts {}
+    foreach { title from to needed } [list \
+      "in-reg" $inputs $core_clock [llength $inputs] \
+      "reg-out" $core_clock $outputs [llength $outputs] \
+      "in-out" $inputs $outputs 0] {
+      set text ""
+      if { [llength $from] > 0 && [llength $to] > 0 } {
+        set text [path_text $from $to]
+      }
+      if { $text eq "" } {
+        if { $needed } {
+          lappend port_errors "group $group has no timed path $title"
+        }
+        set text "none"
+      }
+      lappend parts "$title $text"
+    }
+    puts $out [format "%-10s %-16s %s" $group "${prefix}*" [join $parts " | "]]
+  }
+
+  foreach message $port_errors {
+    puts $out "ERROR: $message"
+  }
+  close $out
+  if { [llength $port_errors] > 0 } {
+    puts "Port group report failed: [join $port_errors {, }]"
+    exit 1
+  }
+}
