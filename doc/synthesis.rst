@@ -86,6 +86,13 @@ cell and macro counts, the area and the worst setup paths at WC. The report is t
 when the reset and enable nets are still unbuffered, so recovery and removal checks on the reset pins
 are left out and only data pins are timed.
 
+For ``uaru_top`` the report ends with one line per port group (key, result, command, completion, CSR
+and interrupt). Each line gives the worst setup slack at WC from the group's inputs to registers and
+macros, from registers and macros to its outputs, and from its inputs to its outputs, each with its
+start and end point and its depth in cells, buffers and inverters included. A port that belongs to no
+group, or a group with inputs or outputs but no timed path through them, fails the script. A unit
+build writes one line saying that the groups are reported for ``uaru_top`` only.
+
 ``make pnr`` takes each unit in ``PNR_UNITS`` through the whole flow at the small build (floorplan,
 placement, clock tree, routing and extraction) and then checks it with ``syn/pnr_check.tcl``. The
 list holds every unit of ``uaru_top`` by default, and ``make pnr PNR_UNITS="uaru_scrub uaru_acl_cmd"``
@@ -192,6 +199,75 @@ memory +1,351.3 ps, the host slot banks +1,306.5 ps or more, the long-prefix gol
 +1,603.8 ps, the ACL lanes +1,323.5 ps or more, the ACL levels +1,449.4 ps or more, the next-hop,
 group and member memories +1,473.4 ps or more, and the 1,536- and 384-tile counter banks +2,026.5
 ps. The report gives one line per memory and per unit.
+
+Key and result port paths
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The neighbour takes 500 ps of the period at every port, so a port should pass through no more than a
+handshake's few gates before its first register or after its last. The whole-block run showed
+``m_result_axis_tready`` on the worst path, and we measured every path of the key and result ports
+on the units alone at the small build (the flow's ``synth`` step with ``UARU_UNIT``), before and after
+the changes below, with OpenSTA on the synthesized netlist at WC. Depth counts the cells on the path,
+buffers and inverters included. In ``uaru_top`` the result tready reaches the intake as
+``output_intake_release``, so that row is the intake's part of the same port's path.
+
+We changed only the key intake, and L stays 56 with one key per clock:
+
+- ``tvalid`` no longer enables the key number and bubble sequence counters. The next slot's numbers
+  are counted on from the slot in stage 1, which holds the same values one cycle later.
+- The limit on the credit count is compared for each possible next count before the handshakes are
+  known, and the handshakes only choose one of the three results for the ready register.
+- A copy of the ready register enables the capture registers, so neither ``tvalid`` nor the
+  ``tready`` output carries their load. The copy has a slightly different enable, which keeps Yosys
+  from merging it with the ready register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Path
+     - Before, depth and slack
+     - After, depth and slack
+   * - ``s_key_axis_tvalid``
+     - To its first register
+     - 13, +1,059.2 ps (carry chain of the key counter)
+     - 5, +1,666.8 ps (credit counter), 6 cells into the ready register
+   * - ``s_key_axis_tdata``
+     - To the capture registers
+     - 2, +1,821.7 ps
+     - 1, +1,853.9 ps
+   * - ``s_key_axis_tready``
+     - From the ready register
+     - 3, +1,823.3 ps
+     - 1, +1,954.7 ps
+   * - ``output_intake_release``
+     - To the credit counter and the ready register
+     - 8, +1,546.3 ps
+     - 4, +1,694.4 ps, 5 cells into the ready register
+   * - ``m_result_axis_tready``
+     - To the head registers of the result FIFO
+     - 7, +1,578.0 ps
+     - Unchanged
+   * - ``m_result_axis_tready``
+     - To ``output_intake_release``
+     - 4, +1,282.5 ps
+     - Unchanged
+   * - ``m_result_axis_tvalid``
+     - From its register
+     - 4, +1,807.4 ps
+     - Unchanged
+   * - ``m_result_axis_tdata``
+     - From head register 0
+     - 0, +1,991.3 ps
+     - Unchanged
+
+``s_key_axis_tlast`` is not used and ``m_result_axis_tlast`` is tied to 1, so neither has a timed
+path. The result port was left as it was. Its tready passes an AND for the pop, one gate for the
+load choice, two fanout buffers and the enable multiplexer of the head registers. A version that chose
+every head select before the pop was synthesized too and came out at 8 cells and +1,535.9 ps, so it
+was not kept. The 4 cells after the ``tvalid`` register are an inverter and three buffers, because
+the register also drives the pop logic. The result FIFO's RAM is behind the head registers and has
+no path to either port.
 
 Registered macro pins
 ~~~~~~~~~~~~~~~~~~~~~
