@@ -114,6 +114,7 @@ module uaru_route_control
   // ---------------------------------------------------------------------------
   uaru_route_plan u_plan (
       .clk(clk),
+      .rst_n(rst_n),
       .control_plan_state(state_q),
       .control_plan_accept(state_q == CTRL_IDLE && host_route_cmd_valid && route_host_cmd_ready),
       .host_route_cmd(host_route_cmd),

@@ -20,7 +20,11 @@ module uaru_route_copy
   localparam int unsigned FifoIndexW = $clog2(CopyFifoDepth);
   localparam int unsigned CreditW = CopyCreditW;
 
-  copy_cmd_t cmd_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  copy_cmd_t cmd_q;  // the word counts held apart
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WordCountW-1:0] src_words_q;
+  logic [WordCountW-1:0] dst_words_q;
   logic active_q;
   logic abort_q;
   logic [WordCountW-1:0] read_count_q;  // reads loaded into the request register
@@ -52,17 +56,17 @@ module uaru_route_copy
   // STEP SELECT
   // Reads go first while credit lasts, so the fabric queue never runs dry.
   always_comb begin
-    post_read = active_q && !abort_q && req_free && (read_count_q < cmd_q.src_words) &&
+    post_read = active_q && !abort_q && req_free && (read_count_q < src_words_q) &&
         (credit_used_q < CreditW'(CopyFifoDepth));
-    shift_word = active_q && !abort_q && (emit_count_q < cmd_q.dst_words) &&
+    shift_word = active_q && !abort_q && (emit_count_q < dst_words_q) &&
         (pop_count_q < emit_count_q + WordCountW'(2));
-    shift_real = pop_count_q < cmd_q.src_words;
+    shift_real = pop_count_q < src_words_q;
     if (shift_word && shift_real && fifo_fill_q == '0) shift_word = 1'b0;
     post_write = active_q && !abort_q && !post_read && req_free &&
-        (emit_count_q < cmd_q.dst_words) && (pop_count_q == emit_count_q + WordCountW'(2));
+        (emit_count_q < dst_words_q) && (pop_count_q == emit_count_q + WordCountW'(2));
     shift_data = shift_real ? fifo_data_q[fifo_read_q] : '0;
     finish = active_q && !copy_fabric_req_valid && (pending_q == '0) &&
-        (abort_q || (emit_count_q == cmd_q.dst_words));
+        (abort_q || (emit_count_q == dst_words_q));
   end
 
   // NEW WORD
@@ -104,6 +108,8 @@ module uaru_route_copy
     if (!rst_n) begin
       active_q <= 1'b0;
       abort_q <= 1'b0;
+      src_words_q <= '0;
+      dst_words_q <= '0;
       read_count_q <= '0;
       pop_count_q <= '0;
       emit_count_q <= '0;
@@ -121,6 +127,8 @@ module uaru_route_copy
       if (control_copy_start) begin
         active_q <= 1'b1;
         abort_q <= 1'b0;
+        src_words_q <= control_copy_cmd.src_words;
+        dst_words_q <= control_copy_cmd.dst_words;
         read_count_q <= '0;
         pop_count_q <= '0;
         emit_count_q <= '0;
@@ -150,6 +158,15 @@ module uaru_route_copy
     end
   end
 
+  // ERROR FLAGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CopyFifoDepth; i++) fifo_error_q[i] <= 1'b0;
+    end else if (rsp_hit) begin
+      fifo_error_q[fifo_write_q] <= fabric_req_rsp.err_uncorr;
+    end
+  end
+
   // DATA PATH
   always_ff @(posedge clk) begin
     if (control_copy_start) cmd_q <= control_copy_cmd;
@@ -162,10 +179,7 @@ module uaru_route_copy
       window_q[1] <= window_q[2];
       window_q[2] <= shift_data;
     end
-    if (rsp_hit) begin
-      fifo_data_q[fifo_write_q]  <= fabric_req_rsp.rdata[TrieNodeW-1:0];
-      fifo_error_q[fifo_write_q] <= fabric_req_rsp.err_uncorr;
-    end
+    if (rsp_hit) fifo_data_q[fifo_write_q] <= fabric_req_rsp.rdata[TrieNodeW-1:0];
     if (post_read) begin
       copy_fabric_req <= '0;
       copy_fabric_req.requester <= REQ_ROUTE;

@@ -38,8 +38,12 @@ module uaru_route_dispatch
   dispatch_state_e state_q;
   cmd_t cmd_q;
   logic bad_done_q;
+  logic cmd_bad_q;
+  logic to_host_q;
+  logic to_lp_q;
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_route_t route_cmd;  // reserved fields unused
+  cmd_route_t new_route;  // reserved fields unused
   /* verilator lint_on UNUSEDSIGNAL */
   logic opcode_bad;
   logic length_bad;
@@ -49,21 +53,24 @@ module uaru_route_dispatch
   logic [AddrW-1:0] prefix_mask;
 
   assign route_cmd = cmd_route_t'(cmd_q.payload);
+  assign new_route = cmd_route_t'(host_route_cmd.payload);
 
   // ---------------------------------------------------------------------------
   // CHECKS AND TARGET
   // ---------------------------------------------------------------------------
+  // The checks decode the command as it is taken, so the state machine reads
+  // reset flags rather than the unreset command word.
   // A delete ignores the route result, so only adds and modifies check it.
-  assign opcode_bad = cmd_q.opcode != OP_ROUTE_ADD && cmd_q.opcode != OP_ROUTE_DEL &&
-      cmd_q.opcode != OP_ROUTE_MOD;
-  assign length_bad = (route_cmd.family == FAMILY_IPV4 && route_cmd.length > PrefixLenW'(Ipv4W)) ||
-      (route_cmd.family == FAMILY_IPV6 && route_cmd.length > PrefixLenW'(AddrW));
-  assign result_bad = cmd_q.opcode != OP_ROUTE_DEL && !route_res_valid(route_cmd.result);
+  assign opcode_bad = host_route_cmd.opcode != OP_ROUTE_ADD &&
+      host_route_cmd.opcode != OP_ROUTE_DEL && host_route_cmd.opcode != OP_ROUTE_MOD;
+  assign length_bad = (new_route.family == FAMILY_IPV4 && new_route.length > PrefixLenW'(Ipv4W)) ||
+      (new_route.family == FAMILY_IPV6 && new_route.length > PrefixLenW'(AddrW));
+  assign result_bad = host_route_cmd.opcode != OP_ROUTE_DEL && !route_res_valid(new_route.result);
 
-  assign to_host = (route_cmd.family == FAMILY_IPV4 && route_cmd.length == PrefixLenW'(Ipv4W)) ||
-      (route_cmd.family == FAMILY_IPV6 && route_cmd.length == PrefixLenW'(AddrW));
-  assign to_lp = route_cmd.family == FAMILY_IPV6 &&
-      route_cmd.length > PrefixLenW'(TrieMaxLength) && route_cmd.length < PrefixLenW'(AddrW);
+  assign to_host = (new_route.family == FAMILY_IPV4 && new_route.length == PrefixLenW'(Ipv4W)) ||
+      (new_route.family == FAMILY_IPV6 && new_route.length == PrefixLenW'(AddrW));
+  assign to_lp = new_route.family == FAMILY_IPV6 &&
+      new_route.length > PrefixLenW'(TrieMaxLength) && new_route.length < PrefixLenW'(AddrW);
 
   // Bits beyond the length are cleared, and an IPv4 address keeps bits 31:0
   assign prefix_mask = ~({AddrW{1'b1}} >> route_cmd.length);
@@ -95,8 +102,8 @@ module uaru_route_dispatch
         DISPATCH_IDLE: if (host_route_cmd_valid && route_host_cmd_ready) state_q <= DISPATCH_CHECK;
 
         DISPATCH_CHECK: begin
-          if (opcode_bad || length_bad || result_bad) state_q <= DISPATCH_BAD;
-          else if (to_host || to_lp) state_q <= DISPATCH_WAIT;
+          if (cmd_bad_q) state_q <= DISPATCH_BAD;
+          else if (to_host_q || to_lp_q) state_q <= DISPATCH_WAIT;
           else state_q <= DISPATCH_TRIE;
         end
 
@@ -118,16 +125,26 @@ module uaru_route_dispatch
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_bad_q <= 1'b0;
+      to_host_q <= 1'b0;
+      to_lp_q   <= 1'b0;
+    end else if (state_q == DISPATCH_IDLE && host_route_cmd_valid && route_host_cmd_ready) begin
+      cmd_bad_q <= opcode_bad || length_bad || result_bad;
+      to_host_q <= to_host;
+      to_lp_q   <= to_lp;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == DISPATCH_IDLE && host_route_cmd_valid && route_host_cmd_ready) begin
       cmd_q <= host_route_cmd;
     end
   end
 
-  assign dispatch_host_start = (state_q == DISPATCH_CHECK) && !opcode_bad && !length_bad &&
-      !result_bad && to_host;
-  assign dispatch_lp_start = (state_q == DISPATCH_CHECK) && !opcode_bad && !length_bad &&
-      !result_bad && to_lp;
+  assign dispatch_host_start = (state_q == DISPATCH_CHECK) && !cmd_bad_q && to_host_q;
+  assign dispatch_lp_start = (state_q == DISPATCH_CHECK) && !cmd_bad_q && to_lp_q;
   assign dispatch_control_cmd_valid = state_q == DISPATCH_TRIE;
   assign dispatch_control_cmd = cmd_q;
 

@@ -54,8 +54,9 @@ module uaru_route_host
   // ---------------------------------------------------------------------------
   host_state_e state_q;
   cmd_status_e status_q;
+  opcode_e opcode_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  route_cmd_t cmd_q;  // the length is implied
+  route_cmd_t cmd_q;  // the length is implied and the opcode held apart
   /* verilator lint_on UNUSEDSIGNAL */
   host_slot_t key_slot;
   logic [HostBucketW-1:0] key_bucket_q[HostWays];
@@ -136,11 +137,13 @@ module uaru_route_host
     else if (rsp_hit || rsp_valid_q) rsp_valid_q <= rsp_hit;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_uncorr_q <= 1'b0;
+    else if (rsp_hit) rsp_uncorr_q <= fabric_req_rsp.err_uncorr;
+  end
+
   always_ff @(posedge clk) begin
-    if (rsp_hit) begin
-      rsp_uncorr_q <= fabric_req_rsp.err_uncorr;
-      rsp_slot_q   <= rsp_slot;
-    end
+    if (rsp_hit) rsp_slot_q <= rsp_slot;
   end
 
   always_comb begin
@@ -173,8 +176,7 @@ module uaru_route_host
   end
 
   assign node_full = !slot_free_any;
-  assign expand = (cmd_q.opcode == OP_ROUTE_ADD) && node_full &&
-      (node_q.depth < csr_host_move_limit);
+  assign expand = (opcode_q == OP_ROUTE_ADD) && node_full && (node_q.depth < csr_host_move_limit);
 
   // A child is skipped when it is the node's own parent bucket or repeats an
   // earlier sibling, since its subtree is searched anyway.
@@ -206,6 +208,8 @@ module uaru_route_host
       uncorr_q <= 1'b0;
       found_match_q <= 1'b0;
       found_free_q <= 1'b0;
+      found_way_q <= 1'b0;
+      found_slot_q <= '0;
       moves_q <= '0;
       host_csr_routes <= '0;
       host_csr_moves <= '0;
@@ -280,13 +284,13 @@ module uaru_route_host
             if (node_index_q == '0) begin
               state_q <= expand ? HOST_APPEND : HOST_FETCH;
             end else if (found_match_q || slot_match_any) begin
-              if (cmd_q.opcode == OP_ROUTE_ADD) begin
+              if (opcode_q == OP_ROUTE_ADD) begin
                 status_q <= ST_EXISTS;
                 state_q  <= HOST_FINISH;
               end else begin
                 state_q <= HOST_WRITE;
               end
-            end else if (cmd_q.opcode != OP_ROUTE_ADD) begin
+            end else if (opcode_q != OP_ROUTE_ADD) begin
               status_q <= ST_NOT_FOUND;
               state_q  <= HOST_FINISH;
             end else if (found_free_q || slot_free_any) begin
@@ -374,10 +378,10 @@ module uaru_route_host
           if (!host_fabric_req_valid && outstanding_q == '0 && !perf_hit) begin
             host_dispatch_done <= 1'b1;
             state_q <= HOST_IDLE;
-            if (status_q == ST_OK && cmd_q.opcode == OP_ROUTE_ADD) begin
+            if (status_q == ST_OK && opcode_q == OP_ROUTE_ADD) begin
               host_csr_routes <= host_csr_routes + 32'd1;
             end
-            if (status_q == ST_OK && cmd_q.opcode == OP_ROUTE_DEL) begin
+            if (status_q == ST_OK && opcode_q == OP_ROUTE_DEL) begin
               host_csr_routes <= host_csr_routes - 32'd1;
             end
           end
@@ -398,6 +402,43 @@ module uaru_route_host
   end
 
   // ---------------------------------------------------------------------------
+  // SEARCH STATE
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opcode_q <= OP_ROUTE_ADD;
+      node_q <= '0;
+      node_index_q <= '0;
+      slot_valid_q <= '0;
+      slot_match_q <= '0;
+      for (int s = 0; s < HostSlotsPerBucket; s++) alt_bucket_q[s] <= '0;
+      parent_q <= '0;
+    end else begin
+      if (state_q == HOST_IDLE && dispatch_host_start) opcode_q <= dispatch_host_cmd.opcode;
+
+      if (state_q == HOST_LOAD) begin
+        node_q <= node_rd_data;
+        node_index_q <= SearchIndexW'(head_q);
+      end
+      // An IPv4 slot matches on address bits 31:0 alone, as a key does
+      if (state_q == HOST_READ && rsp_valid_q) begin
+        slot_valid_q[rsp_count_q[SlotW-1:0]] <= rsp_slot_q.valid;
+        slot_match_q[rsp_count_q[SlotW-1:0]] <= rsp_slot_q.valid &&
+            rsp_slot_q.family == cmd_q.family && rsp_slot_q.vrf == cmd_q.vrf &&
+            rsp_slot_q.addr[Ipv4W-1:0] == cmd_q.addr[Ipv4W-1:0] &&
+            (cmd_q.family == FAMILY_IPV4 ||
+             rsp_slot_q.addr[AddrW-1:Ipv4W] == cmd_q.addr[AddrW-1:Ipv4W]);
+      end
+      if (state_q == HOST_READ && hash_valid_h3) begin
+        alt_bucket_q[hash_count_q[SlotW-1:0]] <= node_q.way ? hash_bucket0_h3 : hash_bucket1_h3;
+      end
+
+      if (state_q == HOST_PATH_LOAD) parent_q <= node_rd_data;
+      if (state_q == HOST_MOVE_WRITE && req_free) node_q <= parent_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // DATA
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -407,23 +448,6 @@ module uaru_route_host
       key_bucket_q[1] <= hash_bucket1_h3;
     end
 
-    if (state_q == HOST_LOAD) begin
-      node_q <= node_rd_data;
-      node_index_q <= SearchIndexW'(head_q);
-    end
-    // An IPv4 slot matches on address bits 31:0 alone, as a key does
-    if (state_q == HOST_READ && rsp_valid_q) begin
-      slot_valid_q[rsp_count_q[SlotW-1:0]] <= rsp_slot_q.valid;
-      slot_match_q[rsp_count_q[SlotW-1:0]] <= rsp_slot_q.valid &&
-          rsp_slot_q.family == cmd_q.family && rsp_slot_q.vrf == cmd_q.vrf &&
-          rsp_slot_q.addr[Ipv4W-1:0] == cmd_q.addr[Ipv4W-1:0] &&
-          (cmd_q.family == FAMILY_IPV4 ||
-           rsp_slot_q.addr[AddrW-1:Ipv4W] == cmd_q.addr[AddrW-1:Ipv4W]);
-    end
-    if (state_q == HOST_READ && hash_valid_h3) begin
-      alt_bucket_q[hash_count_q[SlotW-1:0]] <= node_q.way ? hash_bucket0_h3 : hash_bucket1_h3;
-    end
-
     // The destination starts at the free slot and then follows each moved
     // entry's old slot back towards the key's bucket.
     if (state_q == HOST_DECIDE) begin
@@ -431,13 +455,11 @@ module uaru_route_host
       dest_bucket_q <= node_q.bucket;
       dest_slot_q <= slot_free_first;
     end
-    if (state_q == HOST_PATH_LOAD) parent_q <= node_rd_data;
     if (state_q == HOST_MOVE_READ && rsp_valid_q) move_entry_q <= rsp_slot_q;
     if (state_q == HOST_MOVE_WRITE && req_free) begin
       dest_way_q <= parent_q.way;
       dest_bucket_q <= parent_q.bucket;
       dest_slot_q <= node_q.parent_slot;
-      node_q <= parent_q;
     end
   end
 
@@ -464,7 +486,7 @@ module uaru_route_host
               HostSlotsPerBucket * 32'(found_way_q) + 32'(found_slot_q)
           );
           host_fabric_req.addr <= MaintAddrW'(key_bucket_q[found_way_q]);
-          if (cmd_q.opcode != OP_ROUTE_DEL) host_fabric_req.wdata <= MaintDataW'(key_slot);
+          if (opcode_q != OP_ROUTE_DEL) host_fabric_req.wdata <= MaintDataW'(key_slot);
         end
         HOST_PATH_LOAD: begin
           host_fabric_req <= '0;

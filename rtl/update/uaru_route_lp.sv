@@ -37,8 +37,9 @@ module uaru_route_lp
   // ---------------------------------------------------------------------------
   lp_state_e state_q;
   cmd_status_e status_q;
+  opcode_e opcode_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  route_cmd_t cmd_q;  // always IPv6
+  route_cmd_t cmd_q;  // always IPv6, the opcode held apart
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LongPrefixEntries-1:0] used_q;  // entries holding a route
   logic [LongPrefixEntries-1:0] remaining_q;  // used entries not yet probed
@@ -81,12 +82,18 @@ module uaru_route_lp
     else if (rsp_hit || rsp_valid_q) rsp_valid_q <= rsp_hit;
   end
 
-  always_ff @(posedge clk) begin
-    if (rsp_hit) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_uncorr_q <= 1'b0;
+      rsp_index_q  <= '0;
+    end else if (rsp_hit) begin
       rsp_uncorr_q <= fabric_req_rsp.err_uncorr;
       rsp_index_q  <= LongPrefixIdxW'(fabric_req_rsp.addr);
-      rsp_entry_q  <= lp_entry_t'(fabric_req_rsp.rdata[LongPrefixW-1:0]);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_hit) rsp_entry_q <= lp_entry_t'(fabric_req_rsp.rdata[LongPrefixW-1:0]);
   end
 
   // ---------------------------------------------------------------------------
@@ -163,7 +170,7 @@ module uaru_route_lp
           if (uncorr_q) begin
             status_q <= ST_ECC_ERROR;
             state_q  <= LP_FINISH;
-          end else if (cmd_q.opcode == OP_ROUTE_ADD) begin
+          end else if (opcode_q == OP_ROUTE_ADD) begin
             if (found_q) begin
               status_q <= ST_EXISTS;
               state_q  <= LP_FINISH;
@@ -192,11 +199,11 @@ module uaru_route_lp
           if (req_free) begin
             lp_fabric_req_valid <= 1'b1;
             state_q <= LP_FINISH;
-            if (cmd_q.opcode == OP_ROUTE_ADD) begin
+            if (opcode_q == OP_ROUTE_ADD) begin
               used_q[index_q] <= 1'b1;
               lp_csr_routes   <= lp_csr_routes + 32'd1;
             end
-            if (cmd_q.opcode == OP_ROUTE_DEL) begin
+            if (opcode_q == OP_ROUTE_DEL) begin
               used_q[index_q] <= 1'b0;
               lp_csr_routes   <= lp_csr_routes - 32'd1;
             end
@@ -224,18 +231,28 @@ module uaru_route_lp
     end
   end
 
+  // COMMAND AND ENTRY INDEX
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opcode_q <= OP_ROUTE_ADD;
+      index_q  <= '0;
+    end else begin
+      if (state_q == LP_IDLE && dispatch_lp_start) opcode_q <= dispatch_lp_cmd.opcode;
+      if (state_q == LP_PROBE && rsp_valid_q && rsp_match && !rsp_uncorr_q && !found_q) begin
+        index_q <= rsp_index_q;
+      end
+      if (state_q == LP_DECIDE && opcode_q == OP_ROUTE_ADD) index_q <= free_index;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // DATA
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (state_q == LP_IDLE && dispatch_lp_start) cmd_q <= dispatch_lp_cmd;
-    if (state_q == LP_PROBE && rsp_valid_q && rsp_match && !rsp_uncorr_q && !found_q) begin
-      index_q <= rsp_index_q;
-    end
     if (state_q == LP_DECIDE) begin
-      if (cmd_q.opcode == OP_ROUTE_ADD) index_q <= free_index;
       entry_q <= '0;
-      if (cmd_q.opcode != OP_ROUTE_DEL) begin
+      if (opcode_q != OP_ROUTE_DEL) begin
         entry_q.valid  <= 1'b1;
         entry_q.vrf    <= cmd_q.vrf;
         entry_q.length <= cmd_q.length;

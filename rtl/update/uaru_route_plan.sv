@@ -4,6 +4,7 @@ module uaru_route_plan
   import uaru_route_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
     input ctrl_state_e control_plan_state,
     input logic control_plan_accept,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -161,13 +162,33 @@ module uaru_route_plan
     copy_dst_addr = plan_child_q && opcode_q == OP_ROUTE_ADD ? alloc_list_q[1].addr :
         alloc_list_q[0].addr;
   end
+
+  // COMMAND CONTROL
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opcode_q <= OP_ROUTE_ADD;
+      length_q <= '0;
+      target_q <= LevelW'(1);
+      int_index_q <= '0;
+      depth_q <= LevelW'(1);
+    end else begin
+      if (control_plan_accept) begin
+        opcode_q <= host_route_cmd.opcode;
+        length_q <= route_cmd.length;
+      end
+      if (control_plan_state == CTRL_CHECK) begin
+        target_q <= target_next;
+        int_index_q <= int_index_next;
+      end
+      if (control_plan_state == CTRL_WALK && walk_control_done) depth_q <= walk_control_depth;
+    end
+  end
+
   // COMMAND FIELDS
   always_ff @(posedge clk) begin
     if (control_plan_accept) begin
-      opcode_q <= host_route_cmd.opcode;
       family_q <= route_cmd.family;
       vrf_q <= route_cmd.vrf;
-      length_q <= route_cmd.length;
       result_q <= route_cmd.result;
       if (route_cmd.family == FAMILY_IPV4) begin
         addr_q <= {route_cmd.prefix[Ipv4W-1:0], (AddrW - Ipv4W)'(0)} &
@@ -176,29 +197,57 @@ module uaru_route_plan
         addr_q <= route_cmd.prefix & ~({AddrW{1'b1}} >> route_cmd.length);
       end
     end
-    if (control_plan_state == CTRL_CHECK) begin
-      target_q <= target_next;
-      int_index_q <= int_index_next;
-    end
-    if (control_plan_state == CTRL_WALK && walk_control_done) depth_q <= walk_control_depth;
   end
 
-  // PLAN
-  always_ff @(posedge clk) begin
-    if (control_plan_state == CTRL_DECIDE) begin
+  // PLAN CONTROL
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       copy_needed_q <= 1'b0;
       fresh_needed_q <= 1'b0;
       patch_result_q <= 1'b0;
       patch_child_q <= 1'b0;
-      alloc_reserve_q <= opcode_q == OP_ROUTE_DEL;
-      plan_child_q <= opcode_q == OP_ROUTE_ADD && depth_q != target_q;
-      plan_level_q <= (opcode_q == OP_ROUTE_ADD) ? depth_q : target_q;
+      alloc_reserve_q <= 1'b0;
+      plan_child_q <= 1'b0;
+      plan_level_q <= LevelW'(1);
+      count_q <= '0;
+    end else begin
+      if (control_plan_state == CTRL_DECIDE) begin
+        copy_needed_q <= 1'b0;
+        fresh_needed_q <= 1'b0;
+        patch_result_q <= 1'b0;
+        patch_child_q <= 1'b0;
+        alloc_reserve_q <= opcode_q == OP_ROUTE_DEL;
+        plan_child_q <= opcode_q == OP_ROUTE_ADD && depth_q != target_q;
+        plan_level_q <= (opcode_q == OP_ROUTE_ADD) ? depth_q : target_q;
+      end
+      if (control_plan_state == CTRL_COUNT) count_q <= popcount_128(count_bits);
+
+      if (control_plan_state == CTRL_PLAN && opcode_q != OP_ROUTE_MOD) begin
+        if (opcode_q == OP_ROUTE_ADD && !plan_child_q) begin
+          copy_needed_q  <= 1'b1;
+          patch_result_q <= 1'b1;
+        end else if (opcode_q == OP_ROUTE_ADD) begin
+          copy_needed_q  <= 1'b1;
+          fresh_needed_q <= 1'b1;
+          patch_child_q  <= 1'b1;
+        end else if (!plan_child_q) begin
+          copy_needed_q  <= count_q > RankW'(1);
+          patch_result_q <= count_q > RankW'(1);
+          plan_child_q   <= 1'b1;
+          plan_level_q   <= parent_level;
+        end else begin
+          copy_needed_q <= count_q > RankW'(1);
+          patch_child_q <= count_q > RankW'(1);
+          plan_level_q  <= parent_level;
+        end
+      end
     end
+  end
+
+  // PLAN WORDS
+  always_ff @(posedge clk) begin
     if (control_plan_state == CTRL_LOAD) plan_node_q <= walk_control_node[plan_level_q-LevelW'(1)];
-    if (control_plan_state == CTRL_COUNT) begin
-      count_q <= popcount_128(count_bits);
-      rank_q  <= popcount_128(rank_bits);
-    end
+    if (control_plan_state == CTRL_COUNT) rank_q <= popcount_128(rank_bits);
 
     if (control_plan_state == CTRL_DEFAULT) begin
       commit_mem_q <= MEM_TRIE_L1;
@@ -244,8 +293,6 @@ module uaru_route_plan
             count: count_q + RankW'(1),
             item: TrieNodeW'(result_q)
         };
-        copy_needed_q <= 1'b1;
-        patch_result_q <= 1'b1;
         commit_data_q.node <= plan_node_q;
         commit_data_q.node.int_bitmap <= plan_node_q.int_bitmap | int_bit;
       end else if (opcode_q == OP_ROUTE_ADD) begin
@@ -276,9 +323,6 @@ module uaru_route_plan
             count: '0,
             item: '0
         };
-        copy_needed_q <= 1'b1;
-        fresh_needed_q <= 1'b1;
-        patch_child_q <= 1'b1;
         commit_data_q.node <= plan_node_q;
         commit_data_q.node.ext_bitmap <= plan_node_q.ext_bitmap | ext_bit;
       end else if (!plan_child_q) begin
@@ -305,13 +349,9 @@ module uaru_route_plan
             count: count_q - RankW'(1),
             item: '0
         };
-        copy_needed_q <= count_q > RankW'(1);
-        patch_result_q <= count_q > RankW'(1);
         commit_data_q.node <= plan_node_q;
         commit_data_q.node.int_bitmap <= plan_node_q.int_bitmap & ~int_bit;
         if (count_q == RankW'(1)) commit_data_q.node.result_base <= '0;
-        plan_child_q <= 1'b1;
-        plan_level_q <= parent_level;
       end else begin
         // Delete of an emptied child from its parent's block
         alloc_list_q[0] <= '{
@@ -336,12 +376,9 @@ module uaru_route_plan
             count: '0,
             item: '0
         };
-        copy_needed_q <= count_q > RankW'(1);
-        patch_child_q <= count_q > RankW'(1);
         commit_data_q.node <= plan_node_q;
         commit_data_q.node.ext_bitmap <= plan_node_q.ext_bitmap & ~ext_bit;
         if (count_q == RankW'(1)) commit_data_q.node.child_base <= '0;
-        plan_level_q <= parent_level;
       end
     end
 
