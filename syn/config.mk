@@ -51,10 +51,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# The next-hop unit has 2048x39 macros taller than a core at 30 percent. The
-# other units below have more pins than that core has room for on its edge
-# (about ten per micron), so their cores are sized for the pins.
-ifneq ($(filter $(UARU_UNIT),uaru_nexthop uaru_key_intake),)
+# The next-hop core must hold its 166.6 um tall 2048x39 macros. At 20 percent
+# its clock tree was so slow that hold repair on the port inputs hit the
+# buffer limit, so the core is kept only a little taller than the macros.
+# The other units below have more pins than a core at 30 percent has room for
+# on its edge (about ten per micron), so their cores are sized for the pins.
+ifeq ($(UARU_UNIT),uaru_nexthop)
+export CORE_UTILIZATION ?= 27
+else ifeq ($(UARU_UNIT),uaru_key_intake)
 export CORE_UTILIZATION ?= 20
 else ifeq ($(UARU_UNIT),uaru_host_if)
 export CORE_UTILIZATION ?= 12
