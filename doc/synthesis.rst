@@ -21,9 +21,10 @@ Flow setup
   (``small``). ``UARU_UNIT`` builds one unit module instead of ``uaru_top`` from the same configuration
   and SDC, for a layout unit by unit.
 - A unit core is floorplanned at 30 % utilization, with these exceptions. The next-hop unit is at
-  20 % because its 2048x39 macros are taller than the smaller core. The other units below have more
-  pins than the edge of a 30 % core can take (about ten pins per micron of die edge), so their cores
-  are sized for the pins.
+  27 %, which makes its core 183 um high, 12.5 um more than a 2048x39 macro with its halos. A core
+  at 20 % made its clock tree too slow for hold repair (see Layout of the units). The other units
+  below have more pins than the edge of a 30 % core can take (about ten pins per micron of die edge),
+  so their cores are sized for the pins.
 
 .. list-table::
    :header-rows: 1
@@ -448,9 +449,12 @@ machine, and neither has been done. The route lookup unit would be split into th
 host table and the long-prefix table, and ``uaru_stats`` and ``uaru_fabric`` are only a few percent
 above the limit.
 
-The layouts below ran with ``make pnr`` steps per unit (``finish`` and then the check), two at a
-time with ``NUM_CORES=2``, on a shared machine at a load average of 25 to 55. Slack is with the
-extracted parasitics.
+The layouts below ran with the steps of ``make pnr`` for one unit (``finish`` and then the check).
+The first six ran two at a time with ``NUM_CORES=2`` on a shared machine at a load average of 25 to
+55. The runs of ``uaru_nexthop`` and ``uaru_stats`` ran one at a time with ``NUM_CORES=3``, beside a
+whole-block synthesis and other jobs, at a load average of 3 to 27. Slack is with the extracted
+parasitics where a run reached the end. Wall time and peak memory are for the whole ``finish`` run,
+measured with ``/usr/bin/time -v``, and were not recorded for the first six rows.
 
 .. list-table::
    :header-rows: 1
@@ -464,6 +468,7 @@ extracted parasitics.
      - Hold slack WC, BC
      - DRC
      - Hold buffers
+     - Wall time, peak memory
      - Result
    * - ``uaru_result_out``
      - 58e5434
@@ -474,6 +479,7 @@ extracted parasitics.
      - +20.1 ps, +0.1 ps
      - 0
      - 99
+     - Not recorded
      - Passed
    * - ``uaru_scrub``
      - 58e5434
@@ -484,6 +490,7 @@ extracted parasitics.
      - +13.1 ps, +18.9 ps
      - 0
      - 36
+     - Not recorded
      - Passed
    * - ``uaru_counter_exec``
      - 9d2257d
@@ -494,6 +501,7 @@ extracted parasitics.
      - +45.7 ps, +8.2 ps
      - 0
      - 0
+     - Not recorded
      - Passed at the second attempt. The first stopped at pin placement at 30 % utilization
        (2,399 pins for 1,160 places), so the core was sized for the pins.
    * - ``uaru_mem_inject``
@@ -505,6 +513,7 @@ extracted parasitics.
      - +23.2 ps, +37.1 ps
      - 0
      - 245
+     - Not recorded
      - Passed at the second attempt. The first was killed by the kernel out of memory in detailed
        routing, while other jobs filled the machine, and the second resumed at detailed routing.
    * - ``uaru_acl_cmd``
@@ -516,6 +525,7 @@ extracted parasitics.
      - +21.5 ps, +16.6 ps
      - 0
      - 1
+     - Not recorded
      - Passed
    * - ``uaru_key_intake``
      - ccf6076
@@ -526,8 +536,44 @@ extracted parasitics.
      - +25.1 ps, +36.4 ps
      - 0
      - 1,252
+     - Not recorded
      - Passed at the second attempt, run alone with ``NUM_CORES=3`` in about an hour. The first
        was stopped in detailed placement.
+   * - ``uaru_nexthop``, first attempt
+     - 61f348a
+     - 12,504 after synthesis
+     - 2 fakeram7_2048x39, 1 fakeram7_128x64
+     - 45,289.8 um2, 20.0 %
+     - +927.5 ps, +1,470.8 ps after the clock tree, estimated
+     - -292.3 ps, -199.0 ps after the clock tree, before hold repair, estimated
+     - Not reached
+     - 3,486, the resizer's limit
+     - 17 min, 0.78 GB
+     - Failed in the clock tree step. Hold repair stopped at the buffer limit with -43.8 ps left.
+   * - ``uaru_nexthop``, second attempt
+     - bf5bbd3
+     - 12,504 after synthesis
+     - 2 fakeram7_2048x39, 1 fakeram7_128x64
+     - 33,530.7 um2, 27.0 %
+     - +791.4 ps at WC after global routing, estimated, BC not reported
+     - -2.6 ps at BC after global routing, estimated, WC not reported
+     - Not reached
+     - 3,147 (2,953 after the clock tree, 194 after global routing)
+     - 49 min, 9.35 GB
+     - Failed in detailed routing, killed by the kernel out of memory at 30 % of the first
+       iteration with 464 violations open.
+   * - ``uaru_stats``
+     - bf5bbd3
+     - 41,119 after synthesis
+     - 30 fakeregfile_128x64
+     - 49,161.5 um2, 30.0 %
+     - +813.0 ps at WC after the clock tree, estimated, BC not reported
+     - +0.01 ps at BC after the clock tree, estimated, WC not reported
+     - Not reached
+     - 6,169 (6,110 after the clock tree, 59 after global routing)
+     - 1 h 12 min to the stop, 1.76 GB
+     - Stopped by us in the global routing step, after its hold repair, at the deadline of the
+       run. Not finished.
 
 The worst hold path of ``uaru_result_out`` at BC is a write data register into a
 ``fakeregfile_64x64`` tile, met by 0.07 ps. The macro Liberty file has one typical corner with a
@@ -535,25 +581,61 @@ The worst hold path of ``uaru_result_out`` at BC is a write data register into a
 this path negative. The figures of ``uaru_scrub`` are the same to 0.1 ps as those of its layout on
 the RTL before the registered pins, whose scrubber logic is unchanged.
 
-The commit is the one checked out when the unit's run started. The RTL of these units is the same
-at every commit in the table. The later commits change only the flow configuration, the check
-script, the documents and other units.
+The commit is the one checked out when the unit's run started. The RTL of the first six units is
+the same at every commit of their rows. The later commits change only the flow configuration, the
+check script, the documents and other units. The next-hop RTL at 61f348a has the range checks that
+came after 58e5434, so it synthesizes to 12,504 cells instead of the 12,288 in the table above, and
+commit bf5bbd3 changes only the next-hop utilization.
 
-The next-hop unit reached detailed routing at its second attempt (the first was stopped in
-floorplanning to free the machine for smaller units). After the clock tree its worst setup slack
-was +894.0 ps at WC with estimated parasitics, and hold repair inserted 3,183 buffers. Its clock
-tree has about 430 ps of insertion delay to the wrapper registers, against the 100 ps of source
-latency that the SDC gives the neighbour. We expect most of these buffers to sit on port inputs for
-that reason, but their places were not examined. The SDC figure was not changed, because it stands
-for the neighbour and not for this unit.
+In the round before, the next-hop unit reached detailed routing at its second attempt with the
+core at 20 % and 3,183 hold buffers from the clock tree step, and was stopped there at the deadline
+of the run. It failed both attempts of the latest round, which the two rows above record.
+
+- First attempt, core at 20 %. Hold repair after the clock tree found 839 endpoints below zero,
+  worst -292 ps at WC. The worst ones are flops fed straight from input ports (the head copy from
+  ``fabric_ram_head``, ``record_s43`` from ``route_nexthop_out_s42``) and the removal check of
+  ``rst_n``. The clock reached them about 455 ps after the ``clk`` port at WC, against the 100 ps of
+  source latency on the virtual clock. About 190 ps of that was the unbuffered net from the ``clk``
+  pin on the top edge to the roots of the register and macro trees, and the register tree had five
+  buffer levels. The resizer stopped at its limit of 3,486 buffers with -43.8 ps left, and the flow
+  ends the clock tree step there. The slack by corner in the table comes from the same clock tree
+  command run again on the placed database of this attempt.
+- Second attempt, core at 27 % and nothing else changed. The die shrank from 216.9 um to 187.3 um
+  on a side, the register tree lost one level, and hold repair started from -240.5 ps instead of
+  -292.4 ps. It closed with 2,953 buffers, and global routing added 194. Two hold endpoints were
+  still negative after global routing, worst -2.6 ps at BC from an address register of the group
+  memory into ``addr_in`` of its ``fakeram7_128x64`` tile. The tile's clock arrives 289 ps after the
+  port at BC, 122 ps after that of its address register, because the last wire of the macro tree to
+  the tile's ``clk`` pin takes 181 ps in the estimate.
+- The detailed router of the second attempt grew from 3.2 GB at 10 % of its first iteration to
+  9.0 GB at 30 %, and the kernel killed it at 9.2 GB while other jobs held about 14 GB of the
+  24 GB. The unit has 17,263 nets. We have not found what made the router grow that fast.
+
+The SDC was not changed, because its 100 ps stands for the neighbour's tree and not for this unit.
+A third attempt should resume at detailed routing on a quieter machine. The hold path into the
+128x64 tile may still be negative after routing, and the late clock of that tile is the place to
+look.
+
+``uaru_stats`` has 41,119 cells at the small build, 3 % above the 40,000 cells past which the
+requirements want a unit split or laid out at a reduced size. We laid it out as it is, neither split
+nor reduced, to learn its run time and memory on this machine. Its clock tree shows the same pattern
+as the next-hop unit, with six buffer levels and hold repair starting from -320.3 ps at 1,971
+endpoints. Repair closed with 6,110 buffers, 15 % more cells. Global routing finished with no
+overflow on any layer and 560,974 um of wire, and its hold repair added 59 buffers. We stopped the
+run there. The peak of 1.76 GB was in global routing, and the detailed router, which took 9.2 GB
+on the next-hop unit, never ran.
 
 These units were not laid out to the end:
 
-- ``uaru_nexthop``, stopped in detailed routing at the deadline of the run.
+- ``uaru_nexthop``, failed both attempts of the latest round (see above).
+- ``uaru_stats``, stopped by us in global routing at the deadline of the run. It is above 40,000
+  cells and was laid out as it is.
 - ``uaru_host_if``, not started for lack of time. Its synthesis now passes the memory check.
-- ``uaru_stats``, ``uaru_fabric``, ``uaru_acl_walk``, ``uaru_route_engine``, ``uaru_acl_leaf`` and
+- ``uaru_fabric``, ``uaru_acl_walk``, ``uaru_route_engine``, ``uaru_acl_leaf`` and
   ``uaru_route_lookup``, not started because they are above 40,000 cells and have been neither
   split nor reduced.
+- The check step (``syn/pnr_check.tcl``) for ``uaru_nexthop`` and ``uaru_stats``, because neither
+  run wrote a final database, parasitics or DRC report for it to read.
 
 Earlier runs
 ~~~~~~~~~~~~

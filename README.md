@@ -113,7 +113,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +696.8 ps or more except the host interface (+2.0 ps, the path above); every memory's macro inputs +1,232.5 ps or more | `make synth` |
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | fails: init ends after 2,057 cycles as in the RTL, and 344 cycles later, during the first route commands, an AXI4-Stream `tvalid` reads X at the testbench (netlist of commit 9395878) | `make gate` |
-| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd`, `uaru_mem_inject` and `uaru_key_intake` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); the other eight units not finished (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
+| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd`, `uaru_mem_inject` and `uaru_key_intake` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); `uaru_nexthop` failed both attempts (hold repair at the buffer limit with the core at 20 %, then killed out of memory in detailed routing at 27 %); `uaru_stats` (41,119 cells, above the 40,000-cell mark, laid out as it is) stopped in global routing at the deadline, with hold met after the clock tree; the other six units not started (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,070 of 1,075) and 98.1 % branch (1,410 of 1,438) over 111 simulations of the 202 tests; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.8 % or more | `make coverage` (in `.ci/run`) |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` (in `.ci/run`) |
 | CI wall time on 8 cores, clean clone | about 30 min | 1,447 s (24 min) for `make ci`: the suite on the coverage builds 1,447 s (202 tests passed), beside it lint 740 s, elab 284 s, proofs 660 s and mutants 986 s (37 rows, every one killed or proved equivalent) | `.ci/run` |
