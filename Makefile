@@ -19,7 +19,15 @@ MUTANT_TIMEOUT ?= 2400
 # every one of those tests on the same sources and fails the CI run if one fails
 MUTANT_ARGS ?=
 # The gate-level test needs a synthesized netlist, so it runs from make pnr only
-PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 -m "not long" --ignore=dv/gate dv
+# Wall-clock limit per test in seconds, build and any wait for another worker's build included.
+# dv/conftest.py gives the tests on the full-size build FULL_SIZE_TIMEOUT instead. The signal
+# method fails the test and kills its simulator but keeps the worker. The thread method ends the
+# worker, and pytest-xdist then runs the same test again on each replacement worker.
+TEST_TIMEOUT      ?= 1800
+FULL_SIZE_TIMEOUT ?= 3600
+PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 -m "not long" \
+               --timeout $(TEST_TIMEOUT) --timeout-method signal \
+               -o full_size_timeout=$(FULL_SIZE_TIMEOUT) --ignore=dv/gate dv
 
 .PHONY: all ci lint elab test coverage mutants venv model formal synth pnr gate hostfill clean
 
@@ -61,12 +69,14 @@ timed-%:
 	time { $(MAKE) --no-print-directory $* 2>&1 | tee build/logs/$*.log; status=$${PIPESTATUS[0]}; }; \
 	echo "=== make $* exit $$status"; exit $$status
 
-venv: build/venv/.done
+# The stamp holds the package list, so a venv from an older list is brought up to date
+VENV_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 pytest pytest-xdist pytest-timeout==2.4.0
 
-build/venv/.done:
-	python3 -m venv build/venv
-	build/venv/bin/pip install --quiet cocotb==2.1.0 cocotbext-axi==0.1.28 pytest pytest-xdist
-	touch $@
+venv:
+	@test "$$(cat build/venv/.done 2>/dev/null)" = "$(VENV_PACKAGES)" || { \
+	  python3 -m venv build/venv && \
+	  build/venv/bin/pip install --quiet $(VENV_PACKAGES) && \
+	  echo "$(VENV_PACKAGES)" > build/venv/.done; }
 
 # LINT
 lint:

@@ -31,6 +31,15 @@ FULL_SIZE = [
     "top/test_top_traffic.py::test_line_rate",
 ]
 
+# WALL-CLOCK LIMITS
+# Every test on the full-size build, which may wait for that build or make it
+FULL_SIZE_BUILD = {FIRST[0], *FULL_SIZE, "top/test_top_raw.py::test_raw_range_host_full"}
+
+
+def pytest_addoption(parser):
+    parser.addini("full_size_timeout", "wall-clock limit in seconds of a test on the full-size build",
+                  default="0")
+
 
 def rank(nodeid, position):
     if nodeid in FIRST:
@@ -229,3 +238,10 @@ def pytest_collection_modifyitems(session, config, items):
         positions[file] = positions.get(file, -1) + 1
         ranks[item.nodeid] = rank(item.nodeid, positions[file])
     items.sort(key=lambda item: ranks[item.nodeid])
+
+    # The full-size limit applies only where a per-test limit is set, as in make test
+    full_size_timeout = float(config.getini("full_size_timeout"))
+    if config.getoption("timeout", None) and full_size_timeout > 0:
+        for item in items:
+            if item.nodeid in FULL_SIZE_BUILD:
+                item.add_marker(pytest.mark.timeout(full_size_timeout))
