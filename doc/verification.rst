@@ -441,6 +441,37 @@ the CPU time of the whole run, with the critical path second.
   suite runs every one of those tests on the same sources and fails the CI run if one fails.
   ``make mutants`` alone keeps them.
 
+Per-test limit
+~~~~~~~~~~~~~~
+
+``make test`` and ``make coverage`` give every test 1,800 s of wall-clock time (``TEST_TIMEOUT``),
+and each of the five tests on the full-size top-level build 3,600 s (``FULL_SIZE_TIMEOUT``, set as a
+mark in ``dv/conftest.py``). The time counts from the start of the test, so it includes the test's
+Verilator build and any wait for another worker that builds the same folder. A test past its limit
+fails with ``Failed: Timeout (>1800.0s) from pytest-timeout``, and the other tests go on.
+
+We set the limits from the longest builds we measured, with about twice their time as margin on a
+loaded machine. The largest unit build, the route lookup bench with coverage, took 876 s of CPU time
+at ``-Os``. The full-size top-level coverage build took 2,767 s of wall time at ``-Os`` with three
+workers and a load average of 25 to 60, and its longest simulation adds about 100 s of CPU time.
+A test that loops now costs one worker at most 30 minutes, or an hour on the full-size build,
+instead of the rest of the 120 minutes.
+
+The limit uses the signal method of pytest-timeout. The alarm interrupts a loop in the test's own
+Python as well as the wait on a simulator that hangs or whose cocotb test loops, and the runner's
+``subprocess.run`` then kills the simulator. We checked both cases on two workers under
+``--dist loadgroup`` with a throwaway test file and a 120 s limit. Both failed at 120 s with the
+message above, the simulator got SIGKILL and no process was left behind. We do not use the thread
+method, because it ends the whole pytest worker and pytest-xdist under ``--dist loadgroup`` then
+runs the same test again on the replacement worker. In the same check the looping simulator test
+ran nine times, until the budget of eight worker restarts ran out. The signal method
+cannot stop a hang inside C code of the pytest process that never returns to Python. Our tests
+wait on their builds and simulators through ``subprocess``, where the alarm does arrive.
+
+Other limits stay as they were. The mutant runner runs its tests without a per-test limit and
+keeps its own limit on each run (``MUTANT_TIMEOUT``, 2,400 s). Each proof keeps the ``timeout``
+of its ``.sby`` file. ``make hostfill`` and ``make gate`` run without a per-test limit.
+
 Every model is compiled with ``OPT_FAST=-O1`` instead of Verilator's default ``-Os``. The C++
 compile is most of the CPU time of a test. The simulations spend their time in Python, so ``-O1``
 leaves them as fast, while ``-O0`` made the small top-level smoke test five times slower.
