@@ -23,7 +23,7 @@ MUTANT_ARGS ?=
 # dv/conftest.py gives the tests on the full-size build FULL_SIZE_TIMEOUT instead. The signal
 # method fails the test and kills its simulator but keeps the worker. The thread method ends the
 # worker, and pytest-xdist then runs the same test again on each replacement worker.
-TEST_TIMEOUT      ?= 1800
+TEST_TIMEOUT      ?= 2700
 FULL_SIZE_TIMEOUT ?= 3600
 PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 -m "not long" \
                --timeout $(TEST_TIMEOUT) --timeout-method signal \

@@ -444,18 +444,20 @@ the CPU time of the whole run, with the critical path second.
 Per-test limit
 ~~~~~~~~~~~~~~
 
-``make test`` and ``make coverage`` give every test 1,800 s of wall-clock time (``TEST_TIMEOUT``),
+``make test`` and ``make coverage`` give every test 2,700 s of wall-clock time (``TEST_TIMEOUT``),
 and each of the five tests on the full-size top-level build 3,600 s (``FULL_SIZE_TIMEOUT``, set as a
 mark in ``dv/conftest.py``). The time counts from the start of the test, so it includes the test's
 Verilator build and any wait for another worker that builds the same folder. A test past its limit
-fails with ``Failed: Timeout (>1800.0s) from pytest-timeout``, and the other tests go on.
+fails with ``Failed: Timeout (>2700.0s) from pytest-timeout``, and the other tests go on.
 
-We set the limits from the longest builds we measured, with about twice their time as margin on a
-loaded machine. The largest unit build, the route lookup bench with coverage, took 876 s of CPU time
-at ``-Os``. The full-size top-level coverage build took 2,767 s of wall time at ``-Os`` with three
-workers and a load average of 25 to 60, and its longest simulation adds about 100 s of CPU time.
-A test that loops now costs one worker at most 30 minutes, or an hour on the full-size build,
-instead of the rest of the 120 minutes.
+We set the limits from the builds, which are the longest part of a test. In a two-core run of
+``make coverage`` at a load average of 15 to 28, the coverage builds took 12 minutes for the small
+top level, 12 minutes for the ACL walker bench and 17.5 minutes for the full-size top level. The
+route lookup bench is the largest unit build, with 876 s of CPU time at ``-Os`` against 381 s for
+the ACL walker, so we expect about 28 minutes for it at that load. The limits leave about one and a
+half times that for a unit test and three times the full-size build. A test that loops costs one
+worker at most 45 minutes, or an hour on the full-size build, instead of the rest of the 120
+minutes of CI.
 
 The limit uses the signal method of pytest-timeout. The alarm interrupts a loop in the test's own
 Python as well as the wait on a simulator that hangs or whose cocotb test loops, and the runner's
