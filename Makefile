@@ -19,11 +19,11 @@ MUTANT_TIMEOUT ?= 2400
 # every one of those tests on the same sources and fails the CI run if one fails
 MUTANT_ARGS ?=
 # The gate-level test needs a synthesized netlist, so it runs from make pnr only
-# Wall-clock limit per test in seconds, build and any wait for another worker's build included.
+# Wall-clock limit per test in seconds, without the Verilator build and the wait for one.
 # dv/conftest.py gives the tests on the full-size build FULL_SIZE_TIMEOUT instead. The signal
 # method fails the test and kills its simulator but keeps the worker. The thread method ends the
 # worker, and pytest-xdist then runs the same test again on each replacement worker.
-TEST_TIMEOUT      ?= 2700
+TEST_TIMEOUT      ?= 1800
 FULL_SIZE_TIMEOUT ?= 3600
 PYTEST      := $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup --durations=30 -m "not long" \
                --timeout $(TEST_TIMEOUT) --timeout-method signal \

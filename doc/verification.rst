@@ -444,31 +444,33 @@ the CPU time of the whole run, with the critical path second.
 Per-test limit
 ~~~~~~~~~~~~~~
 
-``make test`` and ``make coverage`` give every test 2,700 s of wall-clock time (``TEST_TIMEOUT``),
+``make test`` and ``make coverage`` give every test 1,800 s of wall-clock time (``TEST_TIMEOUT``),
 and each of the five tests on the full-size top-level build 3,600 s (``FULL_SIZE_TIMEOUT``, set as a
-mark in ``dv/conftest.py``). The time counts from the start of the test, so it includes the test's
-Verilator build and any wait for another worker that builds the same folder. A test past its limit
-fails with ``Failed: Timeout (>2700.0s) from pytest-timeout``, and the other tests go on.
+mark in ``dv/conftest.py``). The limit does not count the test's Verilator build or its wait for
+another worker that builds the same folder. ``dv/conftest.py`` stops the timer for the build and
+starts it again with the time that was left. A test past its limit fails with
+``Failed: Timeout (>1800.0s) from pytest-timeout``, and the other tests go on.
 
-We set the limits from the builds, which are the longest part of a test. In a two-core run of
-``make coverage`` at a load average of 15 to 28, the coverage builds took 12 minutes for the small
-top level, 12 minutes for the ACL walker bench and 17.5 minutes for the full-size top level. The
-route lookup bench is the largest unit build, with 876 s of CPU time at ``-Os`` against 381 s for
-the ACL walker, so we expect about 28 minutes for it at that load. The limits leave about one and a
-half times that for a unit test and three times the full-size build. A test that loops costs one
-worker at most 45 minutes, or an hour on the full-size build, instead of the rest of the 120
-minutes of CI.
+We leave the builds out because their time follows the load of the machine, and a build cannot
+loop. In two-core runs of ``make coverage`` at load averages between 10 and 28, the coverage builds
+took 12 minutes for the small top level and the ACL walker bench, 17.5 minutes for the full-size top
+level, and over 30 minutes for the route lookup bench, which would have used up any limit that
+counts it. What is left is the simulation and the test's own Python. The full-size tests used
+about 100 s of CPU time each after their build, and a unit simulation 1 to 22 s, so the limits
+leave a wide margin for a loaded machine. A test that loops costs one worker at most 30 minutes, or
+an hour on the full-size build, instead of the rest of the 120 minutes of CI.
 
 The limit uses the signal method of pytest-timeout. The alarm interrupts a loop in the test's own
 Python as well as the wait on a simulator that hangs or whose cocotb test loops, and the runner's
 ``subprocess.run`` then kills the simulator. We checked both cases on two workers under
-``--dist loadgroup`` with a throwaway test file and a 120 s limit. Both failed at 120 s with the
-message above, the simulator got SIGKILL and no process was left behind. We do not use the thread
-method, because it ends the whole pytest worker and pytest-xdist under ``--dist loadgroup`` then
-runs the same test again on the replacement worker. In the same check the looping simulator test
-ran nine times, until the budget of eight worker restarts ran out. The signal method
-cannot stop a hang inside C code of the pytest process that never returns to Python. Our tests
-wait on their builds and simulators through ``subprocess``, where the alarm does arrive.
+``--dist loadgroup`` with a throwaway test file and a 20 s limit. Both failed with the message
+above, the simulation 20 s after its 44 s build, the simulator got SIGKILL and no process was left
+behind. We do not use the thread method, because it ends the whole pytest worker, and pytest-xdist
+under ``--dist loadgroup`` then runs the same test again on the replacement worker. In the same
+check the looping simulator test ran nine times, until the budget of eight worker restarts ran out.
+The signal method cannot stop a hang inside C code of the pytest process that never returns to
+Python. Our tests wait on their builds and simulators through ``subprocess``, where the alarm does
+arrive.
 
 Other limits stay as they were. The mutant runner runs its tests without a per-test limit and
 keeps its own limit on each run (``MUTANT_TIMEOUT``, 2,400 s). Each proof keeps the ``timeout``

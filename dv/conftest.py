@@ -3,6 +3,7 @@ import hashlib
 import inspect
 import os
 import re
+import signal
 import subprocess
 from contextlib import contextmanager
 from pathlib import Path
@@ -146,7 +147,27 @@ _build_signature = inspect.signature(_original_build)
 _test_signature = inspect.signature(_original_test)
 
 
+# The per-test limit of make test runs on ITIMER_REAL (pytest-timeout, signal method). The timer is
+# stopped while a test waits for a build or builds, because a build on a loaded two-core machine
+# took over 30 minutes and cannot loop, and restarted afterwards with the time that was left.
+@contextmanager
+def limit_paused():
+    remaining, _ = signal.getitimer(signal.ITIMER_REAL)
+    if remaining:
+        signal.setitimer(signal.ITIMER_REAL, 0)
+    try:
+        yield
+    finally:
+        if remaining:
+            signal.setitimer(signal.ITIMER_REAL, remaining)
+
+
 def shared_build(self, *args, **kwargs):
+    with limit_paused():
+        return locked_build(self, *args, **kwargs)
+
+
+def locked_build(self, *args, **kwargs):
     bound = _build_signature.bind(self, *args, **kwargs)
     bound.apply_defaults()
     arguments = bound.arguments
