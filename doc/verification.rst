@@ -476,6 +476,44 @@ Other limits stay as they were. The mutant runner runs its tests without a per-t
 keeps its own limit on each run (``MUTANT_TIMEOUT``, 2,400 s). Each proof keeps the ``timeout``
 of its ``.sby`` file. ``make hostfill`` and ``make gate`` run without a per-test limit.
 
+Two-core run
+~~~~~~~~~~~~
+
+We ran ``.ci/run`` on a clean clone of commit 4e9b13f under ``taskset -c 0,1`` while the machine ran
+other jobs, at a load average of 6 to 21 over the run. It did not reach the end, so the two-core CI
+time is not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall s
+     - Result
+   * - ``make formal``
+     - 252
+     - passed, all twelve tasks
+   * - ``make elab``
+     - 92
+     - passed, beside lint
+   * - ``make lint``
+     - 276
+     - passed
+   * - ``make coverage``
+     - stopped at 4,960
+     - 24 of 202 tests passed, none failed
+   * - ``make mutants``
+     - not run
+     - not reached
+
+The suite spent its time in the coverage builds, two at a time with two compile jobs each. The small
+top level and the ACL walker bench took 12 minutes each, the full-size top level 17.5 minutes, and
+the route lookup bench 37 minutes. We stopped the run after 92 minutes of ``make ci``, with most of
+the unit builds, the top-level tests and the mutants still to come. An earlier run of the same plan
+reached 200 of the 202 tests in 70 minutes on a quieter machine, so the figure follows the load of
+the machine more than its core count. A run before this one, on commit 9815c01 at a load average of
+13 to 28, took 374 s for the proofs, 135 s for elab and 388 s for lint, and was cut off after 50
+minutes by the end of the shell that had started it.
+
 Every model is compiled with ``OPT_FAST=-O1`` instead of Verilator's default ``-Os``. The C++
 compile is most of the CPU time of a test. The simulations spend their time in Python, so ``-O1``
 leaves them as fast, while ``-O0`` made the small top-level smoke test five times slower.

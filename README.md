@@ -117,7 +117,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,070 of 1,075) and 98.1 % branch (1,410 of 1,438) over 111 simulations of the 202 tests; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.8 % or more | `make coverage` (in `.ci/run`) |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` (in `.ci/run`) |
 | CI wall time on 8 cores, clean clone | about 30 min | 1,447 s (24 min) for `make ci`: the suite on the coverage builds 1,447 s (202 tests passed), beside it lint 740 s, elab 284 s, proofs 660 s and mutants 986 s (37 rows, every one killed or proved equivalent) | `.ci/run` |
-| CI wall time on 2 cores, clean clone | below 120 min | not measured to the end: proofs 154 s, elab 73 s and lint 251 s, then 200 of the 202 suite tests in 70 min before a looping unit test (since fixed) held the run | `taskset -c 0,1 .ci/run` |
+| CI wall time on 2 cores, clean clone | below 120 min | not measured to the end. Last run (commit 4e9b13f, load average 6 to 21): proofs 252 s, elab 92 s and lint 276 s, then the suite passed 24 of its 202 tests in 83 min and was stopped at 92 min of `make ci`, its coverage builds taking 12 to 37 min each. An earlier run passed the proofs in 154 s, elab in 73 s and lint in 251 s and ran 200 of the 202 suite tests in 70 min before a looping unit test (since fixed) held it | `taskset -c 0,1 .ci/run` |
 | CPU time of the CI steps | as low as the checks allow | lint 124 s, elab 71 s, proofs 368 s, the suite on coverage builds 5,652 s at `-Os` (before the `-O1` change), a mutant about 31 s; the rest is in `doc/verification.rst` (measured on a shared machine) | `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` |
 
 The host table figures count clocks from the route engine's acceptance of a ROUTE_ADD to its done
@@ -164,9 +164,10 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   is loaded by other work can still time it out.
 - Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
   them.
-- CI on 2 cores has not been measured to its end. A clean-clone `.ci/run` under `taskset -c 0,1`
-  passed the proofs (154 s), elab (73 s) and lint (251 s) and ran 200 of the suite's 202 tests in 70
-  minutes; then `test_trie_level[10]` looped in its own Python (its directed child cases waited for
-  a nonzero IPv4 chunk below the last IPv4 level). The test is fixed, but with the mutants still to
-  come a 2-core CI is close to the 120-minute limit, and the suite has no per-test wall-clock limit,
-  so a test that loops in Python holds CI until that limit.
+- CI on 2 cores has not been measured to its end, and on a loaded machine it would not fit in 120
+  minutes. The last clean-clone `.ci/run` under `taskset -c 0,1`, at a load average of 6 to 21,
+  passed the proofs (252 s), elab (92 s) and lint (276 s), and then the suite on the coverage builds
+  passed 24 of its 202 tests in 83 minutes, because each coverage build took 12 to 37 minutes
+  there. We stopped it at 92 minutes of `make ci`. An earlier run on a quieter machine ran 200 of the
+  202 tests in 70 minutes. The suite now has a per-test wall-clock limit, so a test that loops fails
+  after 30 minutes past its build (an hour on the full-size build) instead of holding CI.
