@@ -608,6 +608,79 @@ the CPU time of the whole run, with the critical path second.
   suite runs every one of those tests on the same sources and fails the CI run if one fails.
   ``make mutants`` alone keeps them.
 
+Per-test limit
+~~~~~~~~~~~~~~
+
+``make test`` and ``make coverage`` give every test 1,800 s of wall-clock time (``TEST_TIMEOUT``),
+and each of the five tests on the full-size top-level build 3,600 s (``FULL_SIZE_TIMEOUT``, set as a
+mark in ``dv/conftest.py``). The limit does not count the test's Verilator build or its wait for
+another worker that builds the same folder. ``dv/conftest.py`` stops the timer for the build and
+starts it again with the time that was left. A test past its limit fails with
+``Failed: Timeout (>1800.0s) from pytest-timeout``, and the other tests go on.
+
+We leave the builds out because their time follows the load of the machine, and a build cannot
+loop. In two-core runs of ``make coverage`` at load averages between 10 and 28, the coverage builds
+took 12 minutes for the small top level and the ACL walker bench, 17.5 minutes for the full-size top
+level, and over 30 minutes for the route lookup bench, which would have used up any limit that
+counts it. What is left is the simulation and the test's own Python. The full-size tests used
+about 100 s of CPU time each after their build, and a unit simulation 1 to 22 s, so the limits
+leave a wide margin for a loaded machine. A test that loops costs one worker at most 30 minutes, or
+an hour on the full-size build, instead of the rest of the 120 minutes of CI.
+
+The limit uses the signal method of pytest-timeout. The alarm interrupts a loop in the test's own
+Python as well as the wait on a simulator that hangs or whose cocotb test loops, and the runner's
+``subprocess.run`` then kills the simulator. We checked both cases on two workers under
+``--dist loadgroup`` with a throwaway test file and a 20 s limit. Both failed with the message
+above, the simulation 20 s after its 44 s build, the simulator got SIGKILL and no process was left
+behind. We do not use the thread method, because it ends the whole pytest worker, and pytest-xdist
+under ``--dist loadgroup`` then runs the same test again on the replacement worker. In the same
+check the looping simulator test ran nine times, until the budget of eight worker restarts ran out.
+The signal method cannot stop a hang inside C code of the pytest process that never returns to
+Python. Our tests wait on their builds and simulators through ``subprocess``, where the alarm does
+arrive.
+
+Other limits stay as they were. The mutant runner runs its tests without a per-test limit and
+keeps its own limit on each run (``MUTANT_TIMEOUT``, 2,400 s). Each proof keeps the ``timeout``
+of its ``.sby`` file. ``make hostfill`` and ``make gate`` run without a per-test limit.
+
+Two-core run
+~~~~~~~~~~~~
+
+We ran ``.ci/run`` on a clean clone of commit 4e9b13f under ``taskset -c 0,1`` while the machine ran
+other jobs, at a load average of 6 to 21 over the run. It did not reach the end, so the two-core CI
+time is not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall s
+     - Result
+   * - ``make formal``
+     - 252
+     - passed, all twelve tasks
+   * - ``make elab``
+     - 92
+     - passed, beside lint
+   * - ``make lint``
+     - 276
+     - passed
+   * - ``make coverage``
+     - stopped at 4,960
+     - 24 of 202 tests passed, none failed
+   * - ``make mutants``
+     - not run
+     - not reached
+
+The suite spent its time in the coverage builds, two at a time with two compile jobs each. The small
+top level and the ACL walker bench took 12 minutes each, the full-size top level 17.5 minutes, and
+the route lookup bench 37 minutes. We stopped the run after 92 minutes of ``make ci``, with most of
+the unit builds, the top-level tests and the mutants still to come. An earlier run of the same plan
+reached 200 of the 202 tests in 70 minutes on a quieter machine, so the figure follows the load of
+the machine more than its core count. A run before this one, on commit 9815c01 at a load average of
+13 to 28, took 374 s for the proofs, 135 s for elab and 388 s for lint, and was cut off after 50
+minutes by the end of the shell that had started it.
+
 Every model is compiled with ``OPT_FAST=-O1`` instead of Verilator's default ``-Os``. The C++
 compile is most of the CPU time of a test. The simulations spend their time in Python, so ``-O1``
 leaves them as fast, while ``-O0`` made the small top-level smoke test five times slower.

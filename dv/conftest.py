@@ -3,6 +3,7 @@ import hashlib
 import inspect
 import os
 import re
+import signal
 import subprocess
 from contextlib import contextmanager
 from pathlib import Path
@@ -30,6 +31,15 @@ FULL_SIZE = [
     "top/test_top_traffic.py::test_route_changes",
     "top/test_top_traffic.py::test_line_rate",
 ]
+
+# WALL-CLOCK LIMITS
+# Every test on the full-size build, which may wait for that build or make it
+FULL_SIZE_BUILD = {FIRST[0], *FULL_SIZE, "top/test_top_raw.py::test_raw_range_host_full"}
+
+
+def pytest_addoption(parser):
+    parser.addini("full_size_timeout", "wall-clock limit in seconds of a test on the full-size build",
+                  default="0")
 
 
 def rank(nodeid, position):
@@ -137,7 +147,27 @@ _build_signature = inspect.signature(_original_build)
 _test_signature = inspect.signature(_original_test)
 
 
+# The per-test limit of make test runs on ITIMER_REAL (pytest-timeout, signal method). The timer is
+# stopped while a test waits for a build or builds, because a build on a loaded two-core machine
+# took over 30 minutes and cannot loop, and restarted afterwards with the time that was left.
+@contextmanager
+def limit_paused():
+    remaining, _ = signal.getitimer(signal.ITIMER_REAL)
+    if remaining:
+        signal.setitimer(signal.ITIMER_REAL, 0)
+    try:
+        yield
+    finally:
+        if remaining:
+            signal.setitimer(signal.ITIMER_REAL, remaining)
+
+
 def shared_build(self, *args, **kwargs):
+    with limit_paused():
+        return locked_build(self, *args, **kwargs)
+
+
+def locked_build(self, *args, **kwargs):
     bound = _build_signature.bind(self, *args, **kwargs)
     bound.apply_defaults()
     arguments = bound.arguments
@@ -229,3 +259,10 @@ def pytest_collection_modifyitems(session, config, items):
         positions[file] = positions.get(file, -1) + 1
         ranks[item.nodeid] = rank(item.nodeid, positions[file])
     items.sort(key=lambda item: ranks[item.nodeid])
+
+    # The full-size limit applies only where a per-test limit is set, as in make test
+    full_size_timeout = float(config.getini("full_size_timeout"))
+    if config.getoption("timeout", None) and full_size_timeout > 0:
+        for item in items:
+            if item.nodeid in FULL_SIZE_BUILD:
+                item.add_marker(pytest.mark.timeout(full_size_timeout))
