@@ -7,8 +7,8 @@ plan (ordinary operation, limits and errors, budgets) and reported only faults t
 shows. DR-01 to DR-12 are the findings of the design review of the plan, and a second round on the
 fixed plan added DR-13 to DR-17. DR-18 to DR-20 came from reviews of the RTL, and DR-21 to DR-24
 from building the host table, the ACL and the scrubber. CR-01 to CR-08 came from a code review of
-the feature-complete block, of which CR-01 and CR-02 restate DR-19 and DR-20, and CR-09 from
-closing the long-prefix repair rule. This note keeps the result.
+the feature-complete block, of which CR-01 and CR-02 restate DR-19 and DR-20, CR-09 from
+closing the long-prefix repair rule, and CR-10 and CR-11 from the synthesized netlist. This note keeps the result.
 The fixes are those of the specification (the interface specification and the architecture note),
 and the last column names the test that covers each one, or says plainly that there is none.
 
@@ -345,6 +345,21 @@ Findings
        in the long-prefix checker, and the items
        ``test_top_long_prefix::test_long_prefix[test_lp_repair_commit_point]`` and
        ``test_long_prefix[test_lp_repair_golden_rewrite]``.
+   * - CR-10
+     - Measured by ``make synth``. The result handshake (``m_result_axis_tready``) reached the carry
+       chain of the 64-bit CSR result counter in the same cycle, +2.0 ps before placement, so it would
+       fail once placed. The port-group lines of the synthesis report then showed four more ports
+       deep into logic at the small build: ``s_key_axis_tvalid`` through the key counter (20 cells),
+       ``s_csr_axil_araddr`` through the read multiplexer (13), the completion data through the
+       beat multiplexer (12) and the command data through the opcode decode.
+     - Requirement missed (clock)
+     - The CSR block registers the result pulse before its counter and holds the read address for a
+       clock before the read multiplexer, so a counter read still covers every transfer before the
+       cycle of its AR handshake (interface specification, Registers). The completion port is driven
+       from an output register, the command length check reads the held header, and the key intake
+       counts slot numbers on from stage 1 and picks its ready from precomputed credit limits.
+     - ``test_csr_counter_read_boundary`` (``dv/unit/host``), ``test_top_csr_boundary``, the host
+       interface checker, and the port-group lines of ``make synth`` (synthesis note).
 
 Results
 -------
