@@ -360,6 +360,20 @@ Findings
        counts slot numbers on from stage 1 and picks its ready from precomputed credit limits.
      - ``test_csr_counter_read_boundary`` (``dv/unit/host``), ``test_top_csr_boundary``, the host
        interface checker, and the port-group lines of ``make synth`` (synthesis note).
+   * - CR-11
+     - The small netlist of commit 9395878 failed the gate-level test in Icarus: 344 cycles after init,
+       during the first route commands, an AXI4-Stream ``tvalid`` read X. Verilator's two-state
+       simulation cannot show such an unknown.
+     - Unknown
+     - Not traced to its source. The netlist of commit 61f348a passes the same test, and four-state
+       simulations of Yosys generic netlists of both commits, with every multiplexer in the
+       pessimistic form of the cells, pass as well. An audit of every flop without reset and every
+       array fixed three control hazards: the completion retirement flags read unwritten wait
+       sequences, the host engine held its found way and slot in reset without a reset value, and
+       several flops that steer the route engine's state machines had no reset.
+     - ``make gate`` on the 61f348a netlist (synthesis note), ``test_top_random_init`` (eight random
+       initial states), and the completion checker's assertion that a cleared retirement flag
+       belongs to a written entry. The source of the 9395878 unknown stays open.
 
 Results
 -------

@@ -78,7 +78,7 @@ Every unit of the block has rows in the table:
      - Rows
    * - Key intake
      - ``front``
-     - M03, M10
+     - M03, M50
    * - Trie pipeline
      - ``trie``
      - M04, M11, M19, M26
@@ -265,6 +265,14 @@ table for ``dv/mutants/removed.csv``. Rows whose statements only took the new st
 their signal names (M18, M25, M39, M40, M43, M44) follow their lines. The first run on the new RTL
 met a stale fabric bench (M02, M09, M17, M34 ran against a failing baseline) and a 900 s limit
 (M39), and those rows were run again with the 2,400 s limit of ``make mutants``.
+
+Key intake port paths
+~~~~~~~~~~~~~~~~~~~~~
+
+The key intake no longer enables its key number counter from ``accept_s0``, so the line of M10 is
+gone and the row left the table for ``dv/mutants/removed.csv``. ``draw.py --add-unit front --per-kind 1
+--kinds control`` drew M50 in its place, and the table was committed before it ran. It was killed
+by ``test_intake_and_output``.
 
 The results of every row are in ``dv/mutants/mutants.csv``. No row is waived, and M36 and M40 are
 proved equivalent by eqy.

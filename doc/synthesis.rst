@@ -856,20 +856,41 @@ out-of-memory killer after 53 minutes (4 GB for Yosys while other builds filled 
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gate`` (see Running it) was run on the netlist above and fails. The Icarus compile took
-about 2 minutes and 5.5 GB, and the simulation ran at about 4.7 ns of simulated time per second. Init
-ended after 2,057 cycles, as in the RTL. At 6,027.5 ns, 344 cycles after init and during the first
-route commands, the AXI4-Stream monitor of cocotbext-axi read X on a ``tvalid`` and the test stopped
-with that error after 24 minutes of wall time. The signal behind it has not been traced. It may be a
-flop or macro output without a known value that reaches control logic, which Verilator's two-state
-simulation cannot show, or pessimism of the cell models in Icarus; either way the requirement that
-the netlist passes one top-level test is not met. An earlier attempt was stopped at 1,920 cycles.
+``make gate`` passes on the small netlist of commit 61f348a. The netlist came from the flow's
+``synth`` step with ``UARU_SIZE=small`` (702,496 standard cells and 202 macros; Yosys took 2 h 25 min of wall
+time and 4.2 GB on the loaded machine), and the test ran with the cocotb module of that commit. Init
+took 2,057 cycles, the 22 commands 883 cycles and the 300 keys 560 cycles, 3,528 cycles in all, the
+same counts as the RTL in Verilator. Every result and completion matched the model, 101 keys left at
+the exact latency of 56 and 199 were stalled by the result port, the key and command counters
+matched, and no control output was unknown in any cycle after reset. The Icarus compile took about
+8 minutes and the simulation about 35 minutes of wall time on the loaded machine.
 
-The same cocotb module was run once on the RTL in Verilator to check the test itself: init took
-2,057 cycles, the 22 commands 883 cycles and the 300 keys 560 cycles, 3,528 cycles in all, with every
-result and completion equal to the model's, 101 keys at the exact latency of 56 and 199 keys stalled
-by the result port. That run is not a gate-level result. At the gate-level speed above, the whole
-test needs roughly 25 minutes of simulation after the compile.
+The first run of the test, on the netlist of commit 9395878, failed: at 6,027.5 ns, 344 cycles after
+init and during the first route commands, the AXI4-Stream monitor of cocotbext-axi read X on a
+``tvalid``. That X does not appear on the netlist of commit 61f348a, and its source has not been
+traced. The 9395878 netlist was not kept, and synthesizing it again takes more than an hour, which
+this round did not have. Between the two commits the RTL took the range checks on pointers (trie,
+next hop, ACL), the long-prefix repair marks and the packed profile ports. None of them was made to
+remove an unknown.
+
+We looked for the X in four-state simulations that are faster than the gate netlist. Yosys turned
+the small build into a generic netlist (``read_slang``, ``proc``, ``memory``, ``dffunmap`` so that
+every flop enable becomes a multiplexer in front of the flop), written as Verilog and run in Icarus
+with the macro models and the same cocotb module. A second variant mapped every multiplexer to
+AND-OR form, so that an unknown select gives an unknown output even when both data inputs agree, as
+the cells do. Both variants passed the test on the RTL of commits 9395878 and 61f348a, and the
+pessimistic variant also on the RTL after the port-path changes. On that last RTL a trace of every
+port in every cycle matched the Verilator run exactly, apart from data bits while their valid is
+low. The gate netlist itself differs from these models in the cell models and in what ABC does to
+the logic, so these runs do not show where the X of the 9395878 netlist came from.
+
+The test now also runs on the RTL from eight random initial states (``test_top_random_init``), and
+an audit of every flop without reset and every array found three control hazards, which are fixed:
+the retirement flags of ``uaru_cpl_stream`` were updated every cycle from the unreset wait sequence
+of entries never pushed, ``uaru_route_host`` held ``found_way_q`` and ``found_slot_q`` in its reset
+block without a reset value, so reset became a data input of their enables (a 21,155-load path of
+-122.8 ns in the small netlist before placement), and several flops that steer the route engine's
+state machines had no reset. The small netlist has not been synthesized again with these fixes.
 
 RTL changes made
 ~~~~~~~~~~~~~~~~

@@ -112,7 +112,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +2.0 ps at WC, 1,392,602 cells and 3,337 macros (RTL of commit 9395878, before the pointer range checks) | `make synth` |
 | Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +696.8 ps or more except the host interface (+2.0 ps, the path above); every memory's macro inputs +1,232.5 ps or more | `make synth` |
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles | `make pnr` (last step before `make gate`) |
-| One top-level test on the small netlist in Icarus | passes | fails: init ends after 2,057 cycles as in the RTL, and 344 cycles later, during the first route commands, an AXI4-Stream `tvalid` reads X at the testbench (netlist of commit 9395878) | `make gate` |
+| One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit 61f348a (702,496 cells): 300 keys and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; the netlist of commit 9395878 failed with an unknown `tvalid` (see Known issues) | `make gate` |
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd`, `uaru_mem_inject` and `uaru_key_intake` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); `uaru_nexthop` failed both attempts (hold repair at the buffer limit with the core at 20 %, then killed out of memory in detailed routing at 27 %); `uaru_stats` (41,119 cells, above the 40,000-cell mark, laid out as it is) stopped in global routing at the deadline, with hold met after the clock tree; the other six units not started (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,070 of 1,075) and 98.1 % branch (1,410 of 1,438) over 111 simulations of the 202 tests; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.8 % or more | `make coverage` (in `.ci/run`) |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` (in `.ci/run`) |
@@ -135,16 +135,24 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   will fail after placement until the handshake is registered before the counter. The pointer range
   checks, the long-prefix repair marks and the packed profile ports came after that run and have not
   been through `make synth`. Timing after placement of the full-size block has not been run.
-- `make pnr` has not passed. Six units passed their layouts, `uaru_nexthop` was stopped before the
-  end of routing and `uaru_host_if` was not started. Six units are above
-  40,000 cells at the small build (`uaru_stats`, `uaru_fabric`, `uaru_acl_walk`,
-  `uaru_route_engine`, `uaru_acl_leaf` and `uaru_route_lookup`) and have been neither split nor
-  laid out at a reduced size. The small
-  `uaru_top` netlist (696,741 cells, RTL of commit 9395878) passes the reset check from X, but
-  fails the gate-level test (`make gate`): init completes, and 344 cycles later, during the first
-  route commands, an AXI4-Stream `tvalid` seen by the testbench is X. The cause has not been
-  found; it may be a real unknown in control logic that Verilator's two-state simulation hides, or
-  pessimism of the cell models in Icarus.
+- `make pnr` has not passed. Six units passed their layouts. `uaru_nexthop` failed both attempts of
+  this round: with the core at 20 % hold repair stopped at the resizer's buffer limit, and with the
+  core at 27 % the detailed router was killed out of memory at 9.2 GB while other jobs filled the
+  machine. Its best figures, after global routing and estimated, are +791.4 ps of setup slack at WC
+  and -2.6 ps of hold slack at BC (an address register into a `fakeram7_128x64` tile whose clock
+  arrives 122 ps late). Every unit's clock tree is much slower than the 100 ps of source latency that
+  the SDC gives the neighbour, so hold repair puts thousands of buffers on the port inputs.
+  `uaru_stats` (41,119 cells, laid out as it is) was stopped in global routing, with hold met after
+  the clock tree. `uaru_host_if` has not been started, and five units above 40,000 cells at the small
+  build (`uaru_fabric`, `uaru_acl_walk`, `uaru_route_engine`, `uaru_acl_leaf` and
+  `uaru_route_lookup`) have been neither split nor laid out at a reduced size.
+- The gate-level test (`make gate`) passes on the small netlist of commit 61f348a, but the netlist
+  of the earlier commit 9395878 failed it: 344 cycles after init, during the first route commands,
+  an AXI4-Stream `tvalid` read X. That unknown was not traced to its source. It does not appear on
+  the later netlist, nor in four-state simulations of Yosys generic netlists of either commit, and
+  the old netlist was not kept. The small netlist of the current RTL (port registers, completion
+  output register, route engine resets) has been neither synthesized nor simulated, and the reset
+  check from X last ran on the 9395878 netlist.
 - Near full load one host insert waits for many bubbles, because every bucket read of the search
   takes one. At 90 % load the worst of 1,024 inserts took 2,407 clocks with 49 bucket reads, while
   the average was 336.7 clocks, within the specification's average of 1,600.
