@@ -810,7 +810,7 @@ task found no failure in 30 cycles, and the cover tasks reached all their covers
 
 ``make mutants`` applies every row of ``dv/mutants/mutants.csv`` to a copy of the RTL and runs the
 test that the row names. The table holds 37 mutants, and every test it names is collected by
-``make test``. It records 35 of them killed, while M36 and M40 survive and are proved equivalent
+``make test``. M10 left it when its line went, and M50 was drawn in its place. It records 35 of them killed, while M36 and M40 survive and are proved equivalent
 by their ``eqy`` runs. The mutation note describes the method and the runs.
 
 Not yet covered
