@@ -208,7 +208,7 @@ Runs
 Every task runs from the folder of its job in ``formal/`` with a work folder under
 ``build/formal``. ``make formal`` runs the tasks two at a time, longest first, and fails if any of
 them ends in anything but a pass, which includes a failed, undecided or timed-out proof. Each job
-sets its own time limit, 900 s for the result path and 300 s for the others. A task whose name
+sets its own time limit, 900 s for the result path and the allocator and 300 s for the others. A task whose name
 ends in a number is bounded at that depth, and every other prove task is unbounded.
 
 The times below are from one ``time make formal`` run on the current RTL, on a shared 8-core
@@ -357,6 +357,10 @@ Limits
   900 s. The proof is the same, with the same engine and depth. Yices, Boolector and ``abc pdr``
   each ran out of 480 s on it under the same load, so Bitwuzla stays. ``make ci`` on fewer than six
   cores runs the proofs before everything else, so they get the cores to themselves.
+- The allocator's unbounded proof timed out at its former 300 s limit in a ``make ci`` that ran
+  beside two synthesis runs, with its induction step waiting on the solver for four minutes. It
+  had passed within the limit in every earlier run, and its limit is now 900 s like the result
+  path's, with the same depth and engine.
 - The result path harness replaces the lookup units with a delay line, so it proves the credit rule
   and the FIFO, not the stage timing of the lookup units. The top-level checker
   (``uaru_result_path_sva``) checks the same latency on the real pipeline in simulation.

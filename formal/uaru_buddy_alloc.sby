@@ -3,7 +3,7 @@ prove
 bmc30
 
 [options]
-timeout 300
+timeout 900
 prove: mode prove
 prove: depth 4
 bmc30: mode bmc
