@@ -140,6 +140,11 @@ have not been through it. Yosys took 2 h 24 min of wall time and 7.0 GB on the s
 start of the same run was stopped by the kernel's out-of-memory killer at 54 minutes, while other
 builds filled the machine.
 
+A second ``make synth``, on the RTL of commit 6151359 (the CSR result pulse register, the held read
+address and the completion output register, but before the key intake and route engine changes),
+was stopped by hand after 3 h 5 min, while ABC was still mapping, because the round ended. It
+shared the machine with a small-build synthesis and the test runs. No figure came from it.
+
 .. list-table::
    :header-rows: 1
 
@@ -269,6 +274,52 @@ every head select before the pop was synthesized too and came out at 8 cells and
 was not kept. The 4 cells after the ``tvalid`` register are an inverter and three buffers, because
 the register also drives the pop logic. The result FIFO's RAM is behind the head registers and has
 no path to either port.
+
+Port groups of the small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The report script was run on the small netlist of commit 61f348a, which is before the port changes
+of the CSR block, the completion stream, the command parser and the key intake. Its port-group lines
+give the worst path of each group at WC before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Inputs to registers
+     - Registers to outputs
+   * - Key
+     - +769.2 ps, ``s_key_axis_tvalid`` through the key counter, 20 cells
+     - +1,841.5 ps, the ready register, 4 cells
+   * - Result
+     - +262.5 ps, ``m_result_axis_tready`` through the CSR result counter, 27 cells
+     - +1,819.3 ps, the ``tvalid`` register, 4 cells
+   * - Command
+     - +1,522.3 ps, ``s_cmd_axis_tvalid`` into the parser's command register, 9 cells
+     - +1,955.5 ps, 2 cells
+   * - Completion
+     - +1,578.7 ps, ``m_cpl_axis_tready`` into the reservation count, 7 cells
+     - +1,495.5 ps, the read pointer through the beat multiplexer to ``tdata``, 12 cells
+   * - CSR
+     - +1,288.1 ps, ``s_csr_axil_araddr`` through the read multiplexer, 13 cells
+     - +1,936.6 ps, 2 cells
+   * - Interrupt
+     -
+     - +1,981.9 ps, the ``irq`` register, 1 cell
+
+No group has a path from an input straight to an output. The result, key, completion and CSR rows
+are the paths that the RTL changes of this round remove: the result pulse register and the held
+read address in the CSR block, the completion output register, and the key intake changes above.
+The command parser's length check now reads the held header, so the opcode decode is off the
+``tdata`` path. The key intake alone at full size (commit f5b4475, the flow's ``synth`` step with
+``UARU_UNIT=uaru_key_intake`` and the report script) has 15,423 cells and a worst setup slack of
++1,329.2 ps at WC before placement. The whole block has not been synthesized on this RTL, so the
+port-group lines of the full-size block are still to come.
+
+The same small netlist shows one more path that this round removes. ``uaru_route_host`` kept
+``found_way_q`` and ``found_slot_q`` in its reset block without a reset value, so synthesis made the
+synchronized reset a data input of their enables, and the unbuffered reset net of 21,155 loads gave
+-122,840.4 ps before placement. Both flops now have a reset value.
 
 Registered macro pins
 ~~~~~~~~~~~~~~~~~~~~~
@@ -857,8 +908,8 @@ Gate-level test
 ~~~~~~~~~~~~~~~
 
 ``make gate`` passes on the small netlist of commit 61f348a. The netlist came from the flow's
-``synth`` step with ``UARU_SIZE=small`` (702,496 standard cells and 202 macros; Yosys took 2 h 25 min of wall
-time and 4.2 GB on the loaded machine), and the test ran with the cocotb module of that commit. Init
+``synth`` step with ``UARU_SIZE=small`` (702,496 standard cells and 202
+macros; Yosys took 2 h 25 min of wall time and 4.2 GB on the loaded machine), and the test ran with the cocotb module of that commit. Init
 took 2,057 cycles, the 22 commands 883 cycles and the 300 keys 560 cycles, 3,528 cycles in all, the
 same counts as the RTL in Verilator. Every result and completion matched the model, 101 keys left at
 the exact latency of 56 and 199 were stalled by the result port, the key and command counters
@@ -917,8 +968,10 @@ Not run
 - The layouts listed as not run under "Layout of the units".
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
-- ``make synth`` of the RTL after commit 9395878: the pointer range checks, the long-prefix repair
-  marks and the packed profile ports.
-- A passing gate-level test (see Gate-level test), so the requirement that the synthesized
-  netlist passes one top-level test is not yet met.
+- ``make synth`` of the RTL after commit 9395878. It now holds the pointer range checks, the
+  long-prefix repair marks, the packed profile ports, the port-path changes and the route engine
+  resets.
+- The gate-level test and the reset check from X on a small netlist of the current RTL. The test
+  passed on the netlist of commit 61f348a, and the reset check last ran on that of commit 9395878.
+- A trace of the unknown ``tvalid`` of the 9395878 netlist (see Gate-level test).
 - ``make pnr`` as one run over the whole unit list with the gate-level part.

@@ -130,11 +130,13 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 
 ## Known issues
 
-- The full-size block meets 2,500 ps before placement by only +2.0 ps. The worst path runs from the
-  input port `m_result_axis_tready` through the 64-bit carry chain of the CSR result counter, so it
-  will fail after placement until the handshake is registered before the counter. The pointer range
-  checks, the long-prefix repair marks and the packed profile ports came after that run and have not
-  been through `make synth`. Timing after placement of the full-size block has not been run.
+- The last whole-block `make synth` (RTL of commit 9395878) met 2,500 ps before placement by only
+  +2.0 ps, on a path from the input port `m_result_axis_tready` through the 64-bit carry chain of
+  the CSR result counter. The RTL now registers that handshake and the other deep port paths (the CSR
+  read address, the completion data, the command length check and the key intake's ready), and the
+  key intake alone at full size meets with +1,329.2 ps, but the whole block has not been synthesized
+  on the current RTL: a run on commit 6151359 was stopped in ABC mapping after 3 hours. Timing
+  after placement of the full-size block has not been run.
 - `make pnr` has not passed. Six units passed their layouts. `uaru_nexthop` failed both attempts of
   this round: with the core at 20 % hold repair stopped at the resizer's buffer limit, and with the
   core at 27 % the detailed router was killed out of memory at 9.2 GB while other jobs filled the
