@@ -59,8 +59,8 @@ The specification is in `doc/interface.rst` and the design in `doc/architecture.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3.11, and for the layout the
 OpenROAD flow in `FLOW_HOME` with the ASAP7 platform. The test command, which CI runs through
-`.ci/run` after installing cocotb 2.1.0, cocotbext-axi 0.1.28, pytest and pytest-xdist into
-`build/venv`, is:
+`.ci/run` after installing cocotb 2.1.0, cocotbext-axi 0.1.28, pytest, pytest-xdist and
+pytest-timeout 2.4.0 into `build/venv`, is:
 
 ```
 make ci        # coverage (the whole suite), mutants, formal, elab and lint
