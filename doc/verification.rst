@@ -572,7 +572,7 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist, one worker per core by default (``make test
-JOBS=3`` for fewer). It collects 202 tests: the model tests, the scoreboard tests, the unit tests and
+JOBS=3`` for fewer). It collects 211 tests: the model tests, the scoreboard tests, the unit tests and
 every top-level test except those marked ``long`` and the netlist test in ``dv/gate``. The one
 ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host table fill at
 full size, which simulates several million clocks and runs outside CI with ``make hostfill``. The
@@ -772,11 +772,12 @@ cores the critical path is the route lookup build followed by the full-size top-
 its longest simulation, and we estimate it at 15 to 20 minutes. Both are estimates, not
 measurements.
 
-The suite has grown since that run to 202 tests, among them 62 small and 5 full-size top-level
-tests. The latest ``.ci/run`` on eight cores ran all of them on the coverage builds, and all passed.
-Its ``make coverage`` gave 99.5 % line (1,070 of 1,075 points) and 98.1 % branch (1,410 of 1,438)
-coverage with all 60 cover points hit, the figures that the README gives. The CPU times above
-were not measured again in that run.
+The suite has grown since that run to 211 tests, with the counter boundary test and the eight
+random initial states of the gate-level scenario. The latest ``.ci/run`` on eight cores ran all of
+them on the coverage builds, beside two synthesis runs, and all passed. Its ``make coverage`` gave
+99.5 % line (1,094 of 1,099 points) and 98.3 % branch (1,447 of 1,472) coverage with all 60 cover
+points hit, the figures that the README gives. It took 3,076 s of wall time and 11,108 s of user
+CPU time on that loaded machine. The CPU times above were not measured again.
 
 Proofs and mutants
 ------------------
