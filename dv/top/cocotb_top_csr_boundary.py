@@ -198,29 +198,20 @@ async def csr_counter_boundaries(dut):
     maker = KeyMaker(env.rng, ROUTES, VRFS, hit_share=0.8)
     await env.clocks(20)
 
-    # Keys around the last of a burst, and in the middle of one
-    for offset in (0, 1, 2):
-        last = len(counter.edges["keys"]) + BURST
+    # Keys, then results, around the last of a burst and in the middle of one
+    for low, high, port, item in ((CSR_KEYS_LO, CSR_KEYS_HI, "keys", "key"),
+                                  (CSR_RESULTS_LO, CSR_RESULTS_HI, "results", "result")):
+        name = port.upper()
+        for offset in (0, 1, 2):
+            last = len(counter.edges[port]) + BURST
+            env.send_keys([maker() for _ in range(BURST)])
+            _, edge = await reader.check(f"{name}_LO at last {item} +{offset}", low, port, last, offset)
+            await reader.check_high(f"{name}_HI after last {item} +{offset}", high, edge, port)
+            await env.drain()
+        middle = len(counter.edges[port]) + BURST // 2
         env.send_keys([maker() for _ in range(BURST)])
-        _, edge = await reader.check(f"KEYS_LO at last key +{offset}", CSR_KEYS_LO, "keys", last, offset)
-        await reader.check_high(f"KEYS_HI after last key +{offset}", CSR_KEYS_HI, edge, "keys")
+        await reader.check(f"{name}_LO mid-burst", low, port, middle, 0)
         await env.drain()
-    middle = len(counter.edges["keys"]) + BURST // 2
-    env.send_keys([maker() for _ in range(BURST)])
-    await reader.check("KEYS_LO mid-burst", CSR_KEYS_LO, "keys", middle, 0)
-    await env.drain()
-
-    # Results around the last of a burst, and in the middle of one
-    for offset in (0, 1, 2):
-        last = len(counter.edges["results"]) + BURST
-        env.send_keys([maker() for _ in range(BURST)])
-        _, edge = await reader.check(f"RESULTS_LO at last result +{offset}", CSR_RESULTS_LO, "results", last, offset)
-        await reader.check_high(f"RESULTS_HI after last result +{offset}", CSR_RESULTS_HI, edge, "results")
-        await env.drain()
-    middle = len(counter.edges["results"]) + BURST // 2
-    env.send_keys([maker() for _ in range(BURST)])
-    await reader.check("RESULTS_LO mid-burst", CSR_RESULTS_LO, "results", middle, 0)
-    await env.drain()
 
     # Commands and completions of one-beat commands, with keys flowing
     tag = 0x100
