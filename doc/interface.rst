@@ -65,6 +65,9 @@ to its reset value, and all routing state is forgotten. The table memories are n
 After ``rst_n`` is released, an init engine writes an all-zero codeword into every word of every
 table, which is the empty entry of every table, and the update engine initializes its allocators.
 
+- While ``rst_n`` is low, every ready and valid output of the five ports is low, and so is ``irq``.
+  A CSR access in flight when ``rst_n`` is asserted is abandoned without a response, and a write
+  among them leaves its register at the reset value.
 - ``s_key_axis_tready`` and ``s_cmd_axis_tready`` stay low from reset until init is done. Keys and
   commands offered earlier wait.
 - The CSR port is usable from the first cycle after ``rst_n`` is released. An access presented in
@@ -72,9 +75,13 @@ table, which is the empty entry of every table, and the update engine initialize
   reset is released through a two-stage synchronizer and the ready signals come from flops. CSR
   accesses do not wait for init. ``STATUS.INIT_DONE`` reads 1 once init is done, and
   ``INIT_PROGRESS`` counts the table words cleared so far and ends at the depth of the deepest table
-(131,072 in the full-size build). Init takes one cycle per word of the deepest table plus a few cycles (the full-size
-  build needs about 131,100 cycles).
-- ``m_result_axis_tvalid`` and ``m_cpl_axis_tvalid`` are low during reset and init.
+  (131,072 in the full-size build, 2,048 in the small build). Init takes one cycle per word of the
+  deepest table plus a few cycles (the full-size build needs about 131,100 cycles).
+- ``INIT_DONE`` is set no later than the first cycle in which either ``tready`` is high, so a
+  ``STATUS`` read whose AR handshake falls in or after that cycle returns ``INIT_DONE`` set. The
+  first key accepted after reset is key 0, and it sees the empty tables and the reset profiles
+  unless a CSR write changed them during init.
+- ``m_result_axis_tvalid`` and ``m_cpl_axis_tvalid`` stay low during init.
 
 Keys
 ----
@@ -467,9 +474,11 @@ Command semantics
        it, and TABLE_FULL if the host table search or the long-prefix table finds no room (the
        table is unchanged in both cases).
    * - ROUTE_DEL
-     - Removes the prefix. NOT_FOUND if it is absent.
+     - Removes the prefix. NOT_FOUND if it is absent. A delete never completes with OUT_OF_MEMORY
+       or TABLE_FULL.
    * - ROUTE_MOD
-     - Replaces the route result of a present prefix. NOT_FOUND if it is absent.
+     - Replaces the route result of a present prefix. NOT_FOUND if it is absent. A modify never
+       completes with OUT_OF_MEMORY or TABLE_FULL.
    * - NH_WRITE, ECMP_GROUP, ECMP_MEMBER
      - Writes one table entry.
    * - MEM_READ
@@ -520,7 +529,7 @@ Completions
    * - 127:96
      - ``data``
      - MEM_READ: bits 15:0 stored check bits, 27:16 syndrome, 28 corrected, 29 uncorrectable.
-       Otherwise 0
+       ACL_SWITCH that completes OK: bit 0 is the table's new active version. Otherwise 0
    * - 15:12, 63:40
      - reserved
      -
@@ -552,6 +561,15 @@ Memory that a ROUTE_DEL or ROUTE_ADD detached is reused only after that. When th
 command arrives, every result of a key numbered below its commit point has already been decided,
 though it may still wait in the result queue.
 
+Update time
+~~~~~~~~~~~
+
+The service time of a command is counted from the acceptance of its last beat, or from the rise of
+the previous completion's ``tvalid`` if that is later, to the rise of its own completion's
+``tvalid``. With keys offered at full rate, route commands average at most 1,600 clocks of service
+time each, about 250,000 updates per second at 400 MHz, and so do all the commands of a mixed update
+stream taken together.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -561,10 +579,26 @@ Requests that meet
   they take effect in command order, and the later one reads the earlier one's data.
 - A MEM_WRITE to a word that a route command also writes: command order decides. The outcome of a
   MEM_WRITE into a table that an engine manages is given below.
-- A CSR write of a profile while keys flow: a key uses either the old or the new profile, and keys
-  accepted after the write's response see the new one.
+- A CSR write of a profile while keys flow: a key uses either the old or the new profile. Keys
+  accepted before the first of the write's AW and W handshakes use the old one, and keys accepted
+  after its B response use the new one.
 - Several memory errors in one cycle: all are counted, and each error log takes one entry per cycle
   (see the error log).
+
+The other places where requests meet are given with their units:
+
+- ACL_SWITCH and ACL words against keys in flight (see ACL and ACL commands).
+- COUNTER_READ, MEM_READ, MEM_WRITE and MEM_INJECT of a counter against increments of the same
+  counter (see Counters and Raw access).
+- A host route that moves between its buckets against keys that look it up (see Host table
+  updates).
+- A long-prefix repair against a route command, MEM_WRITE or MEM_INJECT of the same entry (see
+  Errors and repair).
+- A scrub write-back against any other write to the same word, and MEM_INJECT against the scrubber
+  (see Write-back and the drop rule, and MEM_INJECT).
+- Commands against a stalled completion port (see the start of this section).
+- Reset against everything in flight, and the first accesses after reset (see Reset and
+  initialization).
 
 MEM_WRITE into managed tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -651,77 +685,91 @@ Zero data has zero check bits, so an all-zero codeword is a valid empty word.
    * - Id
      - Memory
      - Words (full size)
+     - Words (small build)
      - Data bits
      - Word format
    * - 0
      - Trie roots
+     - 512
      - 512
      - 243
      - ``trie_root_t``, address {family, VRF}
    * - 1 to 10
      - Trie levels 2 to 11
      - 16K, 32K, 64K, 16K, 32K, 32K, 32K, 8K, 8K, 4K
+     - 256, 256, 512, 256, 256, 256, 256, 256, 256, 256
      - 224
      - ``trie_node_t``
    * - 11
      - Route results
      - 128K
+     - 512
      - 72
      - four route results, entry 0 in bits 17:0
    * - 12
      - Next hops
      - 64K
+     - 1K
      - 32
      - next-hop entry
    * - 13
      - ECMP groups
      - 4K
+     - 128
      - 32
      - group entry
    * - 14
      - ECMP member slots
      - 64K
+     - 2K
      - 16
      - next-hop index
    * - 15 to 22
      - Host table slots (way w, slot s at id 15 + 4w + s)
      - 12K
+     - 64
      - 156
      - ``host_slot_t``, address bucket
    * - 23
      - Long-prefix golden copy
      - 128
+     - 16
      - 163
      - ``lp_entry_t``
    * - 24
      - Long-prefix compare array (flops)
      - 128
+     - 16
      - 163
      - ``lp_entry_t``
-
    * - 25
      - ACL roots, address {table, version}
+     - 128
      - 128
      - 91
      - ``acl_root_t``
    * - 26 to 33
      - ACL cut levels 2 to 9
      - 4K
+     - 256
      - 64
      - ``acl_internal_t`` or ``acl_leaf_t``
    * - 34 to 41
      - ACL rule lanes 0 to 7, address row
      - 2K
+     - 128
      - 512
      - two ``acl_rule4_t`` or one ``acl_rule6_t``
    * - 42
      - Rule counters (1R1W)
      - 16K
+     - 256
      - 128
      - ``counter_word_t``
    * - 43
      - Next-hop counters (1R1W)
      - 64K
+     - 1K
      - 128
      - ``counter_word_t``
 
@@ -768,8 +816,8 @@ Registers
    * - 0x014
      - CONFIG
      - RO
-     -
-     - [7:0] LATENCY, [15:8] result FIFO depth, [16] small test build
+     - 0x00004038, small build 0x00014038
+     - [7:0] LATENCY, [15:8] result FIFO depth (64), [16] small test build
    * - 0x018
      - MOVE_LIMIT
      - RW
@@ -915,9 +963,10 @@ read of their low half.
 
 A read returns its data two cycles after its AR handshake. With the handshake in cycle a,
 ``s_csr_axil_rvalid`` is high from cycle a + 2 until the R transfer. ``s_csr_axil_arready`` is low
-from cycle a + 1 through the cycle of that transfer, so one read is in flight at a time. An
-access to an unmapped offset returns SLVERR. A write to a read-only register is ignored and returns
-OKAY. Byte strobes are honoured.
+from cycle a + 1 through the cycle of that transfer, so one read is in flight at a time. A write
+and its side effects are complete when its B response is handed over, so a read whose AR handshake
+comes after that cycle returns the written value. An access to an unmapped offset returns SLVERR. A
+write to a read-only register is ignored and returns OKAY. Byte strobes are honoured.
 
 .. list-table:: PROFILE fields
    :header-rows: 1
