@@ -66,8 +66,7 @@ After ``rst_n`` is released, an init engine writes an all-zero codeword into eve
 table, which is the empty entry of every table, and the update engine initializes its allocators.
 
 - While ``rst_n`` is low, every ready and valid output of the five ports is low, and so is ``irq``.
-  A CSR access in flight when ``rst_n`` is asserted is abandoned without a response, and a write
-  among them leaves its register at the reset value.
+  A CSR write in flight when ``rst_n`` is asserted leaves its register at the reset value.
 - ``s_key_axis_tready`` and ``s_cmd_axis_tready`` stay low from reset until init is done. Keys and
   commands offered earlier wait.
 - The CSR port is usable from the first cycle after ``rst_n`` is released. An access presented in
