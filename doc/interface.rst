@@ -78,8 +78,10 @@ table, which is the empty entry of every table, and the update engine initialize
   deepest table plus a few cycles (the full-size build needs about 131,100 cycles).
 - ``INIT_DONE`` is set no later than the first cycle in which either ``tready`` is high, so a
   ``STATUS`` read whose AR handshake falls in or after that cycle returns ``INIT_DONE`` set. The
-  first key accepted after reset is key 0, and it sees the empty tables and the reset profiles
-  unless a CSR write changed them during init.
+  first key accepted after reset is key 0. It sees the cleared tables as changed by the commands
+  whose commit point is 0, and the profiles as CSR writes left them (see Requests that meet).
+- The scrubber makes no read before init is done, even when ``SCRUB_CONTROL.ENABLE`` is set
+  during init.
 - ``m_result_axis_tvalid`` and ``m_cpl_axis_tvalid`` stay low during init.
 
 Keys
@@ -542,8 +544,23 @@ Ordering and visibility
 -----------------------
 
 Commands execute one at a time in arrival order, and their completions leave in the same order. A
-command starts only when a place for its completion is reserved, so a stalled completion port holds
-``s_cmd_axis_tready`` low and no completion is ever lost.
+command starts only when the previous one has finished and a place for its completion is reserved,
+so a stalled completion port holds ``s_cmd_axis_tready`` low and no completion is ever lost.
+
+The block holds one whole command ahead of the running one. ``s_cmd_axis_tready`` is low in the
+cycle after each last beat and stays low until that command starts. It does not depend otherwise on
+the running command, so while a command executes, every beat of exactly one more command is
+accepted.
+
+Completions wait in a queue of four ahead of a one-beat port register, and a completion leaves the
+queue when its last beat enters the port register.
+
+- A command starts only when fewer than four completions are in the queue.
+- A MEM_READ or COUNTER_READ also waits until no earlier MEM_READ or COUNTER_READ completion is in
+  the queue, because the read data has one buffer.
+- With the completion port stalled from an idle block, five commands with one-beat completions
+  execute (one completion in the port register and four in the queue), a sixth is accepted whole,
+  and ``s_cmd_axis_tready`` then stays low until the port moves.
 
 Keys are numbered from 0 after reset in acceptance order, modulo 2^32. Each command that changes a
 table has a commit point, reported in its completion: keys numbered at or above the commit point see
@@ -560,6 +577,14 @@ Memory that a ROUTE_DEL or ROUTE_ADD detached is reused only after that. When th
 command arrives, every result of a key numbered below its commit point has already been decided,
 though it may still wait in the result queue.
 
+The blocks that a trie route command detached are returned to their allocators one at a time once
+every key numbered below its commit point has passed every table read, which is also when its
+completion may leave. Until the last one is back, the block goes on forcing maintenance bubbles
+although ``STATUS.CMD_BUSY`` is clear, so ``BUBBLES`` keeps rising and ``ALLOC_FREE`` has
+not reached its final value. No status bit shows this. If no other command starts and no other
+maintenance is pending, the last forced bubble and the last change of ``ALLOC_FREE`` come no later
+than 128 clocks after the rise of the completion's ``tvalid``.
+
 Update time
 ~~~~~~~~~~~
 
@@ -568,6 +593,15 @@ the previous completion's ``tvalid`` if that is later, to the rise of its own co
 ``tvalid``. With keys offered at full rate, route commands average at most 1,600 clocks of service
 time each, about 250,000 updates per second at 400 MHz, and so do all the commands of a mixed update
 stream taken together.
+
+A single command has a bounded service time. With keys offered at full rate and the completion port
+ready, a ROUTE_ADD of a host route takes at most 64 x B + 48 x M + 400 clocks, where B is the larger
+of ``BUCKET_BUDGET`` and 2 and M is ``MOVE_LIMIT``. That is 4,880 clocks at the reset values, and
+at the largest values (255 and 15) it is 17,440 clocks, the longest any command can take. Every
+other command takes at most 3,000 clocks. A scrub access that waits when the command starts adds at
+most 64 clocks, and each long-prefix repair access performed during the command adds at most 8.
+The bounds are derived from one forced bubble in eight, 4 slot reads per bucket and one read and
+one write per move, and no test measures them yet.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -579,10 +613,11 @@ Requests that meet
 - A MEM_WRITE to a word that a route command also writes: command order decides. The outcome of a
   MEM_WRITE into a table that an engine manages is given below.
 - A CSR write of a profile while keys flow: a key uses either the old or the new profile. Keys
-  accepted before the first of the write's AW and W handshakes use the old one, and keys accepted
-  after its B response use the new one.
-- Several memory errors in one cycle: all are counted, and each error log takes one entry per cycle
-  (see the error log).
+  accepted in or after the cycle in which the write takes effect (see Registers) use the new one,
+  and earlier keys the old one. So keys accepted before the first of the write's AW and W
+  handshakes use the old profile, and keys accepted after its B response use the new one.
+- Several memory errors in one cycle: all are counted, each error log takes at most one of them,
+  and the rest set its overflow flag (see Error log).
 
 The other places where requests meet are given with their units:
 
@@ -595,7 +630,11 @@ The other places where requests meet are given with their units:
   Errors and repair).
 - A scrub write-back against any other write to the same word, and MEM_INJECT against the scrubber
   (see Write-back and the drop rule, and MEM_INJECT).
-- Commands against a stalled completion port (see the start of this section).
+- Commands against a running command and a stalled completion port (see the start of this
+  section).
+- A CSR write against a read of the same register, an interrupt event against a W1C write of its
+  bit, and error log events against ERRLOG_POP and ERRLOG_CLEAR (see Registers and Error log).
+- A scrub access against changes of the scrub registers (see Scrubber and error injection).
 - Reset against everything in flight, and the first accesses after reset (see Reset and
   initialization).
 
@@ -916,7 +955,7 @@ Registers
    * - 0x080 + 4i
      - ALLOC_FREE[i]
      - RO
-     -
+     - depth - 127
      - Free words of allocator i (0 to 9 trie levels 2 to 11, 10 route results), delete reserve
        excluded
    * - 0x0B0
@@ -954,6 +993,41 @@ Counters wrap unless marked saturating. COMMANDS counts malformed commands too. 
 is set when the last beat of a BAD_COMMAND completion is handed over. A bubble takes its key slot in
 a cycle in which ``s_key_axis_tready`` is low.
 
+A write of 1 to an IRQ_STATUS bit clears it. An event that sets the bit in the cycle in which the
+write takes effect wins, so the bit stays set. ``irq`` changes in the same cycle as IRQ_STATUS, and
+one cycle after a write to IRQ_ENABLE takes effect.
+
+Each allocator holds back a delete reserve of one block of every size from 1 to 64 words, 127 words
+in all, so that a delete always finds its one new block. ALLOC_FREE counts the words that are
+neither in use nor in the reserve, and reads the bank depth less 127 from reset until the first
+command takes a block. A delete that finds no free block of the size it needs takes one from the
+reserve and leaves ALLOC_FREE unchanged. The reserve is then refilled from the blocks returned
+later, so those blocks raise ALLOC_FREE by less than their size.
+
+Commands change these registers as follows. A read whose AR handshake falls in or after the cycle
+in which the command's completion ``tvalid`` rises returns the new value, except for blocks that
+ALLOC_FREE gets back after the completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Change
+   * - HOST_ROUTES
+     - After the commit write of a host route command is performed
+   * - LONG_PREFIX_ROUTES
+     - When a long-prefix command issues its compare array write (its commit), which can be
+       before any key sees the change
+   * - CUCKOO_MOVES
+     - By one for each move write as it is issued, before it is performed and before the commit, so
+       it rises while the insert runs and keeps the moves of an insert that a reset cuts
+   * - ACL_VERSION_LO, ACL_VERSION_HI
+     - In the cycle in which ACL_SWITCH is performed, which is its commit
+   * - ALLOC_FREE
+     - Falls when a command takes a block, before its commit. A command that completes
+       OUT_OF_MEMORY or ECC_ERROR returns its blocks before its completion ``tvalid`` rises.
+       Detached blocks come back when the completion may leave (see Ordering and visibility)
+
 KEYS, RESULTS, BUBBLES, COMMANDS and COMPLETIONS count events in the cycle of their transfer or key
 slot. A read of one of them returns exactly the events of the cycles before the cycle of its AR
 handshake, and no event of that cycle or a later one. A read of KEYS_LO or RESULTS_LO latches the
@@ -962,10 +1036,21 @@ read of their low half.
 
 A read returns its data two cycles after its AR handshake. With the handshake in cycle a,
 ``s_csr_axil_rvalid`` is high from cycle a + 2 until the R transfer. ``s_csr_axil_arready`` is low
-from cycle a + 1 through the cycle of that transfer, so one read is in flight at a time. A write
-and its side effects are complete when its B response is handed over, so a read whose AR handshake
-comes after that cycle returns the written value. An access to an unmapped offset returns SLVERR. A
-write to a read-only register is ignored and returns OKAY. Byte strobes are honoured.
+from cycle a + 1 through the cycle of that transfer, so one read is in flight at a time. The read
+returns the register as it stands at the end of cycle a.
+
+A write takes effect at the end of the cycle before ``s_csr_axil_bvalid`` rises. That is the cycle
+after the later of its AW and W handshakes, or the cycle after the previous write's B transfer if
+that is later. A read of the same register whose AR handshake falls in that cycle or later returns
+the written value, and an earlier read returns the old value. ERRLOG_POP and ERRLOG_CLEAR act one
+cycle later, at the end of the cycle in which ``s_csr_axil_bvalid`` rises. A write and its side
+effects are therefore complete when its B response is handed over.
+
+An access to an unmapped offset returns SLVERR. A write to a read-only register is ignored and
+returns OKAY, and a read of ERRLOG_POP returns 0 with OKAY and removes nothing. Byte strobes are
+honoured. Only the bytes whose strobe is set are written, so a write to IRQ_STATUS or CONTROL with
+``wstrb[0]`` clear changes nothing. A write to ERRLOG_POP removes the head entry whatever its
+data and strobes.
 
 .. list-table:: PROFILE fields
    :header-rows: 1
@@ -1001,10 +1086,28 @@ for the lowest broken entry, so these errors count keys rather than entries (see
 Errors and repair).
 
 There are two logs of 16 entries, one for uncorrectable and one for corrected errors, so a
-stream of corrected errors never hides an uncorrectable one. A new entry has a repeat count of 1. An error with the same memory and
-address as the newest entry of its log only increments that entry's repeat count. An error that
-finds its log full is counted and sets the log's overflow flag. The head entry shown in ERRLOG_ENTRY0
-and ERRLOG_ENTRY1 is the uncorrectable log's head if it holds any entry, else the corrected log's.
+stream of corrected errors never hides an uncorrectable one. A new entry has a repeat count of 1.
+An error with the same memory and address as the newest entry of its log only increments that
+entry's repeat count. An error that finds its log full is counted and sets the log's overflow flag.
+The head entry shown in ERRLOG_ENTRY0 and ERRLOG_ENTRY1 is the uncorrectable log's head if it holds
+any entry, else the corrected log's, and both registers read 0 while both logs are empty.
+ERRLOG_POP removes the head entry shown when the pop acts, and a pop with both logs empty changes
+nothing. A repeat
+that merges into the head entry changes only its repeat count, which is in ERRLOG_ENTRY1.
+
+Each log takes at most one error per cycle. When several errors of one type reach the log in one
+cycle, all are counted and one is logged or merged. The others are not logged, and they set the
+overflow flag and IRQ_STATUS bit 2 even when the log has room. The logged error is the one of the
+first memory in this order: ids 0 to 11, then 13 and 14 (ECMP groups and member slots), then 12
+(next hops), then 15 to 43.
+
+A pop or a clear that acts in the cycle in which an error reaches the log is applied first:
+
+- A full log that is popped takes the error as a new entry, and nothing is dropped.
+- A log holding one entry that is popped takes a repeat of that entry as a new entry with a repeat
+  count of 1.
+- A clear keeps the error as the first entry of the emptied log. Errors of that cycle that are not
+  logged set the overflow flag again.
 
 .. list-table:: Error log entry
    :header-rows: 1
@@ -1024,8 +1127,8 @@ and ERRLOG_ENTRY1 is the uncorrectable log's head if it holds any entry, else th
    * - 63:49
      - Repeat count, saturating
 
-IRQ_STATUS bit 0 and 1 are set by every logged or counted error of that type, and bit 2 by an
-overflow.
+IRQ_STATUS bit 0 and 1 are set by every counted error of that type, and bit 2 by every error that
+a log does not take.
 
 Host table
 ----------
@@ -1131,13 +1234,13 @@ Errors and repair
 ~~~~~~~~~~~~~~~~~
 
 Each IPv6 key with route lookup enabled that is compared while one or more entries hold an error
-raises exactly one event on error port 9 (memory id 24, source key lookup). The event names the
-lowest entry with an error, with the entry as address and the entry's syndrome, and it is corrected
-or uncorrectable as that entry's error is, even when a higher entry is uncorrectable and the key
-gets ``LOOKUP_ERROR``. Entries whose repair gave up (below) are left out of this choice. A key with a
-host hit raises the event too. The event is counted and logged like any other, so the error
-counters count keys, not entries. For example, one uncorrectable entry met by 100 keys adds 100 to
-``ECC_UNCORRECTABLE``, and one key that meets two broken entries adds 1 in all.
+raises exactly one error event on memory id 24 (``MEM_LP_ARRAY``) with source key lookup. The event
+names the lowest entry with an error, with the entry as address and the entry's syndrome, and it is
+corrected or uncorrectable as that entry's error is, even when a higher entry is uncorrectable and
+the key gets ``LOOKUP_ERROR``. Entries whose repair gave up (below) are left out of this choice. A
+key with a host hit raises the event too. The event is counted and logged like any other, so the
+error counters count keys, not entries. For example, one uncorrectable entry met by 100 keys adds
+100 to ``ECC_UNCORRECTABLE``, and one key that meets two broken entries adds 1 in all.
 
 The first such event starts a repair of that entry at once: an ordered read of its golden word,
 then an ordered write of the array entry with the golden data and fresh check bits. The unit
@@ -1162,10 +1265,10 @@ A repair write changes the entry only if all of the following hold when it is pe
 Otherwise the repair write is performed without changing the entry and the repair ends. A later key
 that meets the error starts a new repair, which reads the golden word again.
 
-If the golden word is uncorrectable, its read is logged as a command access (source 1) on port 8,
-nothing is written, and the entry is neither reported nor repaired again until the array entry or
-its golden word is written, or the block is reset. Its uncorrectable state keeps giving
-``LOOKUP_ERROR``.
+If the golden word is uncorrectable, its read is logged on memory id 23 (``MEM_LP_GOLDEN``) as a
+command access (source 1), nothing is written, and the entry is neither reported nor repaired again
+until the array entry or its golden word is written, or the block is reset. Its uncorrectable state
+keeps giving ``LOOKUP_ERROR``.
 
 Keys see these writes as follows:
 
@@ -1536,8 +1639,10 @@ between words. A reset returns the walk to its start.
 While ``SCRUB_CONTROL.ENABLE`` is set, the scrubber makes one maintenance read of the corrected word
 (not a raw read) and waits for it to be performed before it goes on. Reads start at least
 ``SCRUB_INTERVAL`` cycles apart, and a value of 0 or 1 allows one read per word as fast as the
-reads complete. Clearing ENABLE stops the walk after the access in progress, and setting it again
-resumes at ``SCRUB_POSITION``.
+reads complete. A new value does not affect an access already posted. The next read starts no
+sooner than the new value's cycles after the previous read started, and when the value is raised
+after the old interval has run out, the difference is counted from the write. Clearing ENABLE stops
+the walk after the access in progress, and setting it again resumes at ``SCRUB_POSITION``.
 
 - A clean word is only read.
 - A word with a corrected error is written back with its corrected data and freshly encoded check
@@ -1562,9 +1667,15 @@ A command that arrives while a scrub access waits is delayed by at most that one
 the command's own bubbles perform it first.
 
 With ``SCRUB_TIMER`` = T nonzero, a scrub access that has waited T cycles since it was posted
-requests one forced bubble, which enters the pipeline T + 2 cycles after the post and takes a key
-slot like a command bubble (it is counted in ``BUBBLES``). That bubble performs the access, so each
-scrubbed word costs at most one key slot and waits at most T + 2 + L cycles.
+requests one forced bubble. The bubble enters the pipeline at the next forced-bubble slot, from
+T + 2 to T + 10 cycles after the post, and takes a key slot like a command bubble (it is counted in
+``BUBBLES``). That bubble performs the access, so each scrubbed word costs at most one key slot and
+waits at most T + 10 cycles plus the access stage of its memory (at most 53).
+
+The timer is compared in every cycle with the time the access has waited, so a new value applies
+at once to an access that waits. The access requests its bubble in the first cycle in which it has
+waited at least the new value, unless it has requested one already, and a value of 0 stops a
+request that has not been made.
 
 Pass time
 ~~~~~~~~~
