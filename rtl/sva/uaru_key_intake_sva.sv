@@ -16,6 +16,7 @@ module uaru_key_intake_sva
     /* verilator lint_off UNUSEDSIGNAL */
     input lookup_key_t                 intake_route_key_s4,       // only its slot is checked
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                        intake_csr_key_accepted,
     input logic                        intake_csr_bubble_forced,
     input logic                        init_done_q,
     input logic                        forced_q,
@@ -52,8 +53,15 @@ module uaru_key_intake_sva
   assert property (forced_q |-> !s_key_axis_tready);
   a_forced_is_bubble :
   assert property (forced_q |=> intake_fabric_slot_s1.valid && !intake_fabric_slot_s1.key);
-  a_forced_pulse :
-  assert property (forced_q |=> intake_csr_bubble_forced);
+
+  // COUNTER PULSES
+  // The CSR counters rely on each pulse trailing its slot by exactly one clock
+  a_key_pulse :
+  assert property (init_done_q |=> intake_csr_key_accepted == $past(
+      s_key_axis_tvalid && s_key_axis_tready
+  ));
+  a_bubble_pulse :
+  assert property (init_done_q |=> intake_csr_bubble_forced == $past(forced_q));
 
   // SLOT NUMBERING
   a_slot_every_cycle :
@@ -62,6 +70,11 @@ module uaru_key_intake_sva
   assert property (init_done_q |=> intake_fabric_slot_s1.key == $past(
       s_key_axis_tvalid && s_key_axis_tready
   ));
+  // The step checks restate how stage 1 counts, so the first slot is checked on its own
+  a_numbering_start :
+  assert property (intake_fabric_slot_s1.valid && !$past(
+      intake_fabric_slot_s1.valid
+  ) |-> intake_fabric_slot_s1.key_num == '0 && intake_fabric_slot_s1.seq == BubbleSeqW'(1));
   a_key_num_step :
   assert property (intake_fabric_slot_s1.valid && $past(
       intake_fabric_slot_s1.valid
@@ -123,6 +136,7 @@ bind uaru_key_intake uaru_key_intake_sva u_key_intake_sva (
     .output_intake_release   (output_intake_release),
     .intake_fabric_slot_s1   (intake_fabric_slot_s1),
     .intake_route_key_s4     (intake_route_key_s4),
+    .intake_csr_key_accepted (intake_csr_key_accepted),
     .intake_csr_bubble_forced(intake_csr_bubble_forced),
     .init_done_q             (init_done_q),
     .forced_q                (forced_q),
