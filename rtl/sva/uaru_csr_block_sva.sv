@@ -1,40 +1,44 @@
 // Register file transfer, read hold, event counter and interrupt checks.
 module uaru_csr_block_sva
   import uaru_pkg::*;
-(
-    input logic                clk,
-    input logic                rst_n,
-    input logic                live_q,
-    input logic                s_csr_axil_awready,
-    input logic                s_csr_axil_wready,
-    input logic                s_csr_axil_arvalid,
-    input logic                s_csr_axil_arready,
-    input logic [CsrAddrW-1:0] s_csr_axil_araddr,
-    input logic                s_csr_axil_rvalid,
-    input logic                s_csr_axil_rready,
-    input logic [CsrDataW-1:0] s_csr_axil_rdata,
-    input logic                aw_held_q,
-    input logic                w_held_q,
-    input logic                s_csr_axil_bvalid,
-    input logic                write_fire,
-    input logic                read_fire,
-    input logic                ar_held_q,
-    input logic [CsrAddrW-1:0] ar_addr_q,
-    input logic                output_csr_result_sent,
-    input logic                result_sent_q,
-    input logic [        63:0] keys_q,
-    input logic [        31:0] keys_hi_q,
-    input logic [        63:0] results_q,
-    input logic [        31:0] results_hi_q,
-    input logic                intake_csr_bubble_forced,
-    input logic                parser_csr_cmd_received,
-    input logic                cpl_csr_sent,
-    input logic [        31:0] bubbles_q,
-    input logic [        31:0] commands_q,
-    input logic [        31:0] completions_q,
-    input logic                irq,
-    input logic [         3:0] irq_status_q,
-    input logic [         3:0] irq_enable_q
+#(
+    parameter int unsigned EventCounterW = 64,
+    parameter int unsigned WordW = 32,
+    parameter int unsigned IrqW = 4
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     live_q,
+    input logic                     s_csr_axil_awready,
+    input logic                     s_csr_axil_wready,
+    input logic                     s_csr_axil_arvalid,
+    input logic                     s_csr_axil_arready,
+    input logic [     CsrAddrW-1:0] s_csr_axil_araddr,
+    input logic                     s_csr_axil_rvalid,
+    input logic                     s_csr_axil_rready,
+    input logic [     CsrDataW-1:0] s_csr_axil_rdata,
+    input logic                     aw_held_q,
+    input logic                     w_held_q,
+    input logic                     s_csr_axil_bvalid,
+    input logic                     write_fire,
+    input logic                     read_fire,
+    input logic                     ar_held_q,
+    input logic [     CsrAddrW-1:0] ar_addr_q,
+    input logic                     output_csr_result_sent,
+    input logic                     result_sent_q,
+    input logic [EventCounterW-1:0] keys_q,
+    input logic [        WordW-1:0] keys_hi_q,
+    input logic [EventCounterW-1:0] results_q,
+    input logic [        WordW-1:0] results_hi_q,
+    input logic                     intake_csr_bubble_forced,
+    input logic                     parser_csr_cmd_received,
+    input logic                     cpl_csr_sent,
+    input logic [        WordW-1:0] bubbles_q,
+    input logic [        WordW-1:0] commands_q,
+    input logic [        WordW-1:0] completions_q,
+    input logic                     irq,
+    input logic [         IrqW-1:0] irq_status_q,
+    input logic [         IrqW-1:0] irq_enable_q
 );
 
   logic keys_lo_read;
@@ -84,41 +88,41 @@ module uaru_csr_block_sva
       output_csr_result_sent
   ));
   assert property (@(posedge clk) disable iff (!rst_n) keys_lo_read |=> keys_hi_q == $past(
-      keys_q[63:32]
+      keys_q[EventCounterW-1:WordW]
   ) && s_csr_axil_rdata == $past(
-      keys_q[31:0]
+      keys_q[WordW-1:0]
   ));
   assert property (@(posedge clk) disable iff (!rst_n) results_lo_read |=> results_hi_q == $past(
-      results_q[63:32]
+      results_q[EventCounterW-1:WordW]
   ) && s_csr_axil_rdata == $past(
-      results_q[31:0]
+      results_q[WordW-1:0]
   ));
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> results_q == $past(
       results_q
-  ) + 64'($past(
+  ) + EventCounterW'($past(
       result_sent_q
   )));
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> bubbles_q == $past(
       bubbles_q
-  ) + 32'($past(
+  ) + WordW'($past(
       intake_csr_bubble_forced
   )));
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> commands_q == $past(
       commands_q
-  ) + 32'($past(
+  ) + WordW'($past(
       parser_csr_cmd_received
   )));
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> completions_q == $past(
       completions_q
-  ) + 32'($past(
+  ) + WordW'($past(
       cpl_csr_sent
   )));
   assert property (@(posedge clk) disable iff (!rst_n) !keys_lo_read |=> $stable(keys_hi_q));
@@ -127,7 +131,11 @@ module uaru_csr_block_sva
 
 endmodule
 
-bind uaru_csr_block uaru_csr_block_sva u_csr_block_sva (
+bind uaru_csr_block uaru_csr_block_sva #(
+    .EventCounterW(EventCounterW),
+    .WordW        (WordW),
+    .IrqW         (IrqW)
+) u_csr_block_sva (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .live_q                  (live_q),
