@@ -58,8 +58,11 @@ module uaru_cmd_parser
   end
 
   // PAYLOAD CAPTURE
+  // The beat slot loads in every cycle the port is ready, valid or not, so
+  // tvalid reaches only the few control flops. A slot keeps its last load
+  // once the index moves on, and the port closes after the last beat.
   always_ff @(posedge clk) begin
-    if (beat_fire) begin
+    if (s_cmd_axis_tready) begin
       if (beat_index_q == '0) begin
         cmd_q.opcode <= header.opcode;
         cmd_q.tag <= header.tag;
