@@ -15,7 +15,7 @@ from review_support import (
     read_word,
     write_word,
 )
-from uaru_model import ecmp_group, ecmp_member, mem_inject, nh_write, route_del, secded
+from uaru_model import ecmp_group, ecmp_member, mem_inject, nh_write, route_add, route_del, route_mod, secded
 from uaru_model.consts import (
     CSR_BUBBLES,
     CSR_CONTROL,
@@ -432,6 +432,110 @@ async def faults_inject_burst(dut):
         word = await read_word(env, MEM_NEXT_HOP, target, tag=0xC00 + number)
         assert (word.data, word.check) == (data, check), f"next hop {target} differs from the model"
     env.log.info("inject burst: %s", env.sb.summary())
+    await check_counters(env)
+    env.finish()
+
+
+# DR-12: MEM_INJECT ON COMMIT WORDS
+COMMIT_PREFIX = ipv4(10, 42, 0, 0)
+
+
+@cocotb.test()
+async def faults_inject_commit_words(dut):
+    """Single-bit injects into the level-4 node word and the root word that route commands
+    rewrite as their commits, back to back with those commands, under traffic and with the
+    scrubber on. Every result matches the model by commit point, so no inject wrote an older
+    copy of a word over a newer commit."""
+    env, table = await setup(dut, seed=608)
+    rng = env.rng
+    await scrub_on(env, interval=1)
+    kept = [Route(VRF, FAMILY_IPV4, 24, ipv4(10, 42, third, 0), KIND_NEXT_HOP, 1 + third) for third in range(4)]
+    default = Route(VRF, FAMILY_IPV4, 0, 0, KIND_NEXT_HOP, 50)
+    await TableLoader(env).routes(kept + [default])
+
+    # The words that the commands below commit to
+    node = await find_trie_node(env, VRF, FAMILY_IPV4, COMMIT_PREFIX, 4)
+    root_addr = (FAMILY_IPV4 << 8) | VRF
+    targets = {"node": (node.mem, node.addr), "root": (MEM_TRIE_ROOT, root_addr)}
+
+    # One bit per word throughout, so a word never holds more than one flipped bit
+    bits = {name: rng.randrange(mem_data_bits(mem)) for name, (mem, _) in targets.items()}
+
+    spare = [(length, ipv4(10, 42, third, 0)) for length, third in ((24, 4), (24, 9), (24, 17), (24, 33),
+                                                                     (22, 20), (21, 40), (20, 48))]
+    present = set()
+    default_present = True
+    commands = []
+    writes = []  # target each command commits to, None for other words
+    for number in range(180):
+        tag = 0xD00 + number
+        choice = rng.random()
+        if choice < 0.3:
+            name = "node" if rng.random() < 0.7 else "root"
+            mem, addr = targets[name]
+            commands.append(mem_inject(mem, addr, bits[name], tag=tag))
+            writes.append(("inject", name))
+        elif choice < 0.7:
+            length, prefix = rng.choice(spare)
+            if (length, prefix) in present:
+                present.discard((length, prefix))
+                commands.append(route_del(VRF, FAMILY_IPV4, length, prefix, tag=tag))
+            else:
+                present.add((length, prefix))
+                commands.append(route_add(VRF, FAMILY_IPV4, length, prefix, index=rng.randint(1, NEXT_HOPS), tag=tag))
+            writes.append(("route", "node"))
+        elif choice < 0.85:
+            if default_present and rng.random() < 0.7:
+                commands.append(route_mod(VRF, FAMILY_IPV4, 0, 0, index=rng.randint(1, NEXT_HOPS), tag=tag))
+            elif default_present:
+                commands.append(route_del(VRF, FAMILY_IPV4, 0, 0, tag=tag))
+                default_present = False
+            else:
+                commands.append(default.add(tag=tag))
+                default_present = True
+            writes.append(("route", "root"))
+        else:
+            route = rng.choice(kept)
+            commands.append(route_mod(VRF, FAMILY_IPV4, 24, route.prefix, index=rng.randint(1, NEXT_HOPS), tag=tag))
+            writes.append(("route", None))
+    adjacent = sum(
+        1 for first, second in zip(writes, writes[1:])
+        if first[1] is not None and first[1] == second[1] and {first[0], second[0]} == {"inject", "route"}
+    )
+    assert adjacent >= 20, f"only {adjacent} injects sit next to a command that commits to the same word"
+
+    regions = [(VRF, FAMILY_IPV4, COMMIT_PREFIX, 18)] * 6 + [(VRF, FAMILY_IPV4, 0, 0)]
+    traffic = table.traffic(env, regions)
+    await env.clocks(100)
+    first_key = env.sb.keys_accepted
+    records = await env.run_commands(commands)
+    await env.clocks(300)
+    await traffic.stop()
+    failed = [(record.command, record.completion.status_name) for record in records if record.completion.status != ST_OK]
+    assert not failed, f"commands of the burst did not complete OK: {failed[:4]}"
+    assert await env.csr_write(CSR_SCRUB_CONTROL, 0) == 0
+
+    # At most the one chosen bit left flipped, which a last inject of that bit clears
+    for name, (mem, addr) in targets.items():
+        word = await read_word(env, mem, addr, tag=0xE00)
+        assert not word.uncorrectable, f"the {name} word holds more than one flipped bit"
+        if word.syndrome:
+            await inject(env, mem, addr, [bits[name]], tag=0xE01)
+            word = await read_word(env, mem, addr, tag=0xE02)
+            assert not word.syndrome, f"the {name} word reads syndrome {word.syndrome:#x} after its bit was flipped back"
+
+    # The injects went on hitting the words that the commands commit
+    again = await find_trie_node(env, VRF, FAMILY_IPV4, COMMIT_PREFIX, 4)
+    assert (again.mem, again.addr) == (node.mem, node.addr), (
+        f"the level-4 node moved from word {node.addr} to {again.addr} of memory {node.mem}")
+    crossing = sum(
+        1 for record in env.sb.records
+        if record.checked and record.number >= first_key and record.key.vrf == VRF
+        and record.key.family == FAMILY_IPV4 and record.key.lookup_addr() >> 14 == COMMIT_PREFIX >> 14
+    )
+    env.log.info("inject on commit words: %d commands, %d injects beside a commit to the same word, "
+                 "%d keys through the node; %s", len(records), adjacent, crossing, env.sb.summary())
+    assert crossing > 2_000, f"only {crossing} keys crossed the node during the burst"
     await check_counters(env)
     env.finish()
 

@@ -8,6 +8,7 @@ FAULT_CASES = [
     "faults_inject_single",
     "faults_inject_double",
     "faults_inject_burst",
+    "faults_inject_commit_words",
     "faults_reset_mid_scrub",
     "faults_reset_mid_inject",
 ]
