@@ -321,6 +321,87 @@ async def dr08_update_time(dut):
     await finish(env)
 
 
+# DR-08: A BUBBLE IN EVERY EIGHT CLOCKS
+# A command is taken a few clocks after its last beat, and its completion waits for the commit
+# bubble to retire, so only the clocks between these margins are known to be in the execution.
+EXECUTION_START = 16
+EXECUTION_END = LATENCY + 16
+
+
+def keys_in_every_eight(window, first_cycle, last_cycle):
+    """(8-clock runs checked, runs with 8 keys accepted) between the two cycles, over runs in
+    which a key was offered every clock and the result port never stalled."""
+    checked = full = 0
+    start = max(0, first_cycle - window.first_cycle)
+    end = min(window.cycles, last_cycle - window.first_cycle)
+    for index in range(start, end - 7):
+        span = range(index, index + 8)
+        if not all(window.offered[i] and not window.result_stalled[i] for i in span):
+            continue
+        checked += 1
+        full += sum(window.accepted[i] for i in span) == 8
+    return checked, full
+
+
+@cocotb.test()
+async def dr08_bubble_rate(dut):
+    """Keys offered every clock while route commands run one at a time, IPv6 walks of all 11
+    levels among them: every 8 consecutive clocks of a command's execution hold a bubble, so a
+    walk never waits for a bubble that no request asked for."""
+    env, loader = await setup(dut, seed=209)
+    vrf = 0
+    base6 = 0x2001_0DB8_0000_0000 << 64
+    await loader.routes(
+        [Route(vrf, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), KIND_NEXT_HOP, 50), Route(vrf, FAMILY_IPV6, 32, base6, KIND_NEXT_HOP, 51)]
+    )
+    regions = [(vrf, FAMILY_IPV4, ipv4(10, 0, 0, 0), 8), (vrf, FAMILY_IPV6, base6, 32)]
+    traffic = Traffic(env, AimedKeys(env.rng, regions)).start()
+    await env.clocks(200)
+
+    # The /64 routes share their level-11 node, so every add after the first walks all 11 levels
+    plans = []
+    for number in range(6):
+        plans.append(("IPv6 /64 add", route_add(vrf, FAMILY_IPV6, 64, base6 | (number << 64), index=1 + number)))
+    for number in range(4):
+        plans.append(("IPv4 /24 add", route_add(vrf, FAMILY_IPV4, 24, ipv4(10, 7, number, 0), index=10 + number)))
+    for number in range(3):
+        plans.append(("IPv6 /64 mod", route_mod(vrf, FAMILY_IPV6, 64, base6 | (number << 64), index=20 + number)))
+    for number in range(6):
+        plans.append(("IPv6 /64 del", route_del(vrf, FAMILY_IPV6, 64, base6 | (number << 64))))
+    for number in range(4):
+        plans.append(("IPv4 /24 del", route_del(vrf, FAMILY_IPV4, 24, ipv4(10, 7, number, 0))))
+
+    window = env.start_window()
+    spans = []
+    for number, (kind, command) in enumerate(plans):
+        command.tag = 0x680 + number
+        (record,) = await send_all(env, [command])
+        assert record.completion.status == ST_OK, f"{command} completed {record.completion.status_name}"
+        spans.append((kind, record.last_beat_cycle, record.presented_cycle))
+        await env.clocks(env.rng.randint(10, 40))
+    env.stop_window()
+    await traffic.stop()
+
+    totals = {}
+    for kind, last_beat, presented in spans:
+        checked, full = keys_in_every_eight(window, last_beat + EXECUTION_START, presented - EXECUTION_END)
+        runs = totals.setdefault(kind, [0, 0, 0])
+        runs[0] += checked
+        runs[1] += full
+        runs[2] = max(runs[2], presented - last_beat)
+    for kind, (checked, full, longest) in totals.items():
+        env.log.info("DR-08: %s: %d runs of 8 clocks checked, %d with no bubble, longest command %d clocks",
+                     kind, checked, full, longest)
+    assert totals["IPv6 /64 add"][0] >= 20, f"only {totals['IPv6 /64 add'][0]} runs of 8 clocks checked during IPv6 adds"
+    # Between the commands the key port takes 8 keys in 8 clocks, so the count above can see a run
+    # without a bubble
+    _, idle_full = keys_in_every_eight(window, window.first_cycle, window.first_cycle + window.cycles)
+    assert idle_full, "no run of 8 clocks with 8 keys accepted anywhere in the window"
+    missing = {kind: full for kind, (_, full, _) in totals.items() if full}
+    assert not missing, f"runs of 8 clocks with 8 keys accepted while a command executed: {missing}"
+    await finish(env)
+
+
 # DR-10
 @cocotb.test()
 async def dr10_ecc_abort(dut):

@@ -9,6 +9,7 @@ REVIEW_CASES = [
     "dr03_cpl_backpressure",
     "dr04_latency_after_stall",
     "dr08_update_time",
+    "dr08_bubble_rate",
     "dr10_ecc_abort",
     "dr13_shared_result_word",
     "dr16_error_log",
