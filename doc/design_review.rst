@@ -110,8 +110,11 @@ Findings
        costs about 319 cycles instead of 121.
      - Minor (budget)
      - While a command executes, its executor requests a bubble at every phase 7.
-     - ``review[dr08_update_time]`` prints the clocks per route command and holds them to the
-       1,600-clock average. The mixed workload figure is measured by
+     - ``review[dr08_bubble_rate]`` offers a key in every clock while route commands run one at a
+       time, IPv6 /64 adds that walk all 11 levels among them, and requires a bubble in every 8
+       consecutive clocks of each command's execution. ``review[dr08_update_time]`` prints the
+       clocks per route command and holds them to the 1,600-clock average, which a walk at 319
+       cycles would still meet. The mixed workload figure is measured by
        ``test_top_traffic::test_route_changes`` on the full-size build.
    * - DR-09
      - A flipped bit in a long-prefix flop entry turns a true match into a miss, and a shorter route
@@ -144,13 +147,17 @@ Findings
      - An inject into a counter hit every clock loses the increments between its read and its write.
        An inject into a node word read before a route commit and written after it reverts the commit.
      - Data corruption
-     - Commands run one at a time. A table inject is dropped and retried if the word was written
-       between its read and its write, and a counter inject is one operation in the statistics
-       pipeline.
-     - ``faults[faults_inject_burst]`` injects into node words during a burst of route changes, and
-       ``unit_fault[counter_errors]`` injects into a counter hit every clock with every read
-       checked. The scrub order checker bound to the arbiter asserts that no other write is posted
-       between an inject's read and its write.
+     - Commands run one at a time, the scrubber posts nothing while a command executes, and a scrub
+       write-back whose read came before an inject's read is posted ahead of that read or dropped.
+       No write can therefore come between a table inject's read and its write, and the inject is
+       never retried. A counter inject is one operation in the statistics pipeline.
+     - ``faults[faults_inject_commit_words]`` injects into the level-4 node word and the root word
+       that route commands rewrite as their commits, back to back with those commands, under
+       traffic and with the scrubber on, every key checked by commit point.
+       ``faults[faults_inject_burst]`` injects into next-hop words between NH_WRITEs of the same
+       words and route changes. ``unit_fault[counter_errors]`` injects into a counter hit every
+       clock with every read checked. The scrub order checker bound to the arbiter asserts that
+       no other write is posted between an inject's read and its write.
    * - DR-13
      - A command reads a result word while the previous command's write to the same word still
        waits for its bubble. The read returns the old word, the second command writes it back, and
@@ -214,9 +221,11 @@ Findings
      - Hang
      - A missing reserve is refilled from the free pool, splitting a larger block, ahead of any
        request.
-     - ``dv/unit/alloc`` ``deletes_at_exhaustion`` (60 deletes at exhaustion, 24 refills by a split,
-       worst 20 cycles from request to response), and ``buddy_alloc.prove`` of ``make formal`` at 64
-       words, which includes the refill steps.
+     - ``dv/unit/alloc`` ``deletes_at_exhaustion`` in ``test_buddy_alloc[256]`` (60 deletes at
+       exhaustion, 27 of them freeing a larger block, 24 refills by a split, worst 20 cycles from
+       request to response), and ``buddy_alloc.prove`` of ``make formal`` at 64 words, which
+       includes the refill steps. At 128 words the same case frees no larger block, so it does not
+       reach the refill by a split.
    * - DR-20
      - Measured by ``make synth``. The perform decision compared the head's ``min_seq`` with the slot
        in the access cycle and drove the enables of up to 193 macro tiles, -6,149 ps at the slow
@@ -379,6 +388,7 @@ Results
 -------
 
 The covered-by column names tests, not results. Every test named above is part of ``make test``
-except the proofs (``make formal``), ``M40.eqy`` (``make mutants``), the synthesis runs
-(``make synth``) and the CI run (``.ci/run``). A test that fails is listed in the known issues of
-the README with its reason.
+except the proofs (``make formal``), ``M40.eqy`` (``make mutants``), the full-size host table fill
+(``make hostfill``), the netlist test (``make gate``), the synthesis runs (``make synth``) and the
+CI run (``.ci/run``). A test that fails is listed in the known issues of the README with its
+reason.

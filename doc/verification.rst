@@ -225,8 +225,9 @@ Tests
      - small
      - Use case 5 on the trie, result, next-hop and ECMP memories: single-bit injects corrected, logged
        once and scrubbed; double-bit injects giving LOOKUP_ERROR and aborting route commands; injects
-       during a route-change burst; the scrubber at line rate (DR-07), with the timer, and a reset in
-       mid-scrub and mid-inject
+       into next-hop words during a route-change burst; injects into the node and root words that
+       route commands commit to, back to back with those commands (DR-12); the scrubber at line
+       rate (DR-07), with the timer, and a reset in mid-scrub and mid-inject
    * - ``test_top_unit_faults::test_unit_fault[...]``
      - small
      - Use case 5 on the host table, the long-prefix table (DR-14), the ACL node and lane banks and the
@@ -347,6 +348,10 @@ The review cases are:
   exact L held for keys after every stall.
 - ``dr08_update_time``: clocks per route command, one at a time at full key rate, per command kind,
   against the 1,600-clock average.
+- ``dr08_bubble_rate``: a key offered in every clock while route commands of every trie depth run
+  one at a time. Every 8 consecutive clocks of a command's execution must hold a bubble. The
+  execution is taken as the clocks from 16 after the command's last beat to L + 16 before its
+  completion.
 - ``dr10_ecc_abort``: a double-bit error planted in a level-4 node. Keys through it get LOOKUP_ERROR,
   an insert that copies it as a sibling completes with ECC_ERROR and changes nothing, the error log
   holds the word, and after a repair with MEM_WRITE the insert succeeds.
@@ -383,8 +388,9 @@ model. A bench marked full is built with the full-size tables. The model tests n
      - What it checks
    * - ``dv/unit/alloc/test_alloc.py::test_buddy_alloc[128]`` and ``[256]``
      - unit
-     - The bank allocator against a buddy model: initial state, random fill and drain, frees beside
-       allocations, reserve refills, and deletes at exhaustion within the response bound
+     - The bank allocator against a buddy model: initial state, random fill and drain, balanced
+       random traffic, frees beside allocations, reserve refills, and deletes at exhaustion within
+       the response bound
    * - ``dv/unit/alloc/test_alloc.py::test_reclaim_queue``
      - unit
      - The reclaim queue: release order after the grace period, sequence wrap, and a full queue
@@ -424,7 +430,7 @@ model. A bench marked full is built with the full-size tables. The model tests n
      - full, unit
      - The host interface: CSRs from the first cycle after reset, pulses, counters and ``irq``,
        malformed commands, table and memory commands, commit points, completion backpressure and
-       retire waits, random mixes, reset in traffic and index limits (four of the eleven cases at
+       retire waits, random mixes, reset in traffic and index limits (four of the twelve cases at
        the small size)
    * - ``dv/unit/hostlp/test_hostlp.py::test_hostlp_small``
      - unit
@@ -572,7 +578,7 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist, one worker per core by default (``make test
-JOBS=3`` for fewer). It collects 211 tests: the model tests, the scoreboard tests, the unit tests and
+JOBS=3`` for fewer). It collects 213 tests: the model tests, the scoreboard tests, the unit tests and
 every top-level test except those marked ``long`` and the netlist test in ``dv/gate``. The one
 ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host table fill at
 full size, which simulates several million clocks and runs outside CI with ``make hostfill``. The
@@ -772,12 +778,15 @@ cores the critical path is the route lookup build followed by the full-size top-
 its longest simulation, and we estimate it at 15 to 20 minutes. Both are estimates, not
 measurements.
 
-The suite has grown since that run to 211 tests, with the counter boundary test and the eight
-random initial states of the gate-level scenario. The latest ``.ci/run`` on eight cores ran all of
-them on the coverage builds, beside two synthesis runs, and all passed. Its ``make coverage`` gave
+The suite had grown since that run to 211 tests. A clean-clone ``.ci/run`` on eight cores, beside
+two synthesis runs, ran all of them on the coverage builds, and all passed. Its ``make coverage`` gave
 99.5 % line (1,094 of 1,099 points) and 98.3 % branch (1,447 of 1,472) coverage with all 60 cover
 points hit, the figures that the README gives. It took 3,076 s of wall time and 11,108 s of user
 CPU time on that loaded machine. The CPU times above were not measured again.
+
+Two cases for review rows DR-08 and DR-12 came after that run, ``dr08_bubble_rate`` and
+``faults_inject_commit_words``, which bring the suite to 213 tests. They were run on their own on
+the small build and are not part of the coverage figures.
 
 Proofs and mutants
 ------------------
@@ -785,7 +794,10 @@ Proofs and mutants
 ``make formal`` runs the twelve SymbiYosys tasks of ``FORMAL_TASKS`` in the Makefile. The formal
 note gives each harness and property, and its section Runs gives the result and time of every
 task. In the run recorded there, every task passed. The prove tasks hold unbounded, the bounded
-task found no failure in 30 cycles, and the cover tasks reached all their covers.
+task found no failure in 30 cycles, and the cover tasks reached all their covers. In the latest
+clean-clone ``.ci/run`` with no other load, all twelve tasks passed in 1,027 s. In the run before
+it, beside two synthesis runs, the two allocator tasks timed out at their former 300 s limit and
+passed when run again alone with the present 900 s limit.
 
 .. list-table::
    :header-rows: 1

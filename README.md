@@ -105,7 +105,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Route update time, 200 mixed updates of every route kind | average at most 1,600 clocks | 139.4 clocks average, ROUTE_ADD worst 1,616 (small build) | `make test` (`test_usecase[uc2_route_changes]`) |
 | Route update time, trie workload at full size | average at most 1,600 clocks | 168.2 clocks average | `make test` (`test_top_traffic::test_route_changes`) |
 | Keys per clock with the scrubber on | 1 | 2,999 keys in 2,999 clocks | `make test` (`test_faults[faults_scrub_line_rate]`) |
-| Host table fill, small build | none of its own | first TABLE_FULL at 499 of 512 slots | `make test` (`dv/unit/cuckoo`) |
+| Host table fill, small build | none of its own | first TABLE_FULL at 492 of 512 slots | `make test` (`dv/unit/cuckoo`) |
 | Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), no TABLE_FULL, 489 cuckoo moves, 98.0 clocks per insert on average, worst 263 | `make hostfill` (`test_fill_64k`) |
 | Host insert time at 50 % load, full size, last 1,024 inserts to 49,152 routes | use case 2 averages at most 1,600 clocks per update | 99.5 clocks average, worst 167, one move | `make hostfill` (`test_near_full`) |
 | Host insert time at 90 % load, full size, last 1,024 inserts to 88,474 routes | use case 2 averages at most 1,600 clocks per update | 336.7 clocks average, worst 2,407 (49 bucket reads), 691 moves, no TABLE_FULL | `make hostfill` (`test_near_full`) |
