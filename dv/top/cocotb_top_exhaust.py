@@ -100,7 +100,8 @@ async def fill_and_drain(dut):
             roots.append((vrf, family, 1, prefix, 1 + (vrf * 7) % NEXT_HOPS))
     results_full = await filler.add(roots)
     env.log.info("result phase: %d routes in the table, out of memory %s", len(filler.added), results_full)
-    assert bank_full or results_full, f"no OUT_OF_MEMORY after {len(filler.added)} routes in the small build"
+    # The review case needs the result memory itself to run out, whatever trie bank 2 did
+    assert results_full, f"the result memory never ran out after {len(filler.added)} routes in the small build"
     await env.run_commands([sync(tag=0x2000)])
     free_when_full = await alloc_free(env)
     env.log.info("ALLOC_FREE when full: %s", free_when_full)
