@@ -187,10 +187,10 @@ class Scoreboard:
         return record
 
     def reach(self):
-        """Cycles before its arrival in which a command can still be served: a bubble
-        inserted earlier serves a later request until it has passed the memory, so a
-        commit point can be below the keys accepted when the command arrived."""
-        return (self.latency if self.latency is not None else 64) + 8
+        """Cycles before a command's last beat whose keys may still fall at or above its
+        commit point. A bubble already in the pipeline can perform the command's write, but
+        the commit point is never below the keys accepted L cycles before the last beat."""
+        return self.latency if self.latency is not None else consts.LATENCY
 
     def keys_before_cycle(self, cycle):
         """Keys accepted before cycle."""
@@ -245,7 +245,7 @@ class Scoreboard:
             if check.writes and cpl.commit_point < record.commit_floor:
                 errors.append(
                     f"commit point {cpl.commit_point} below the {record.commit_floor} keys accepted "
-                    f"{self.reach()} cycles before the command arrived"
+                    f"{self.reach()} cycles before its last beat"
                 )
             if check.writes and cpl.commit_point < record.keys_before:
                 self.early_commits += 1

@@ -95,6 +95,21 @@ def test_commit_point_bounds():
     assert any("above" in error for error in sb.errors)
 
 
+@pytest.mark.parametrize("commit_point, wrong", [(7, True), (8, False)])
+def test_commit_floor_is_latency(commit_point, wrong):
+    # Keys in cycles 100 to 110 and a last beat in cycle 160 with L = 52: the 8 keys of
+    # cycles 100 to 107 came L cycles or more before the last beat
+    model, sb = loaded_scoreboard()
+    for n in range(11):
+        sb.key_queued(Key(tag=n))
+        sb.on_key_accepted(100 + n)
+    change = nh_write(1, next_hop_entry(egress_port=9))
+    sb.command_queued(change)
+    sb.on_command_beat(160, True, 11)
+    sb.on_completion(completion_beats(change, ST_OK, commit_point), 240, 240, 11)
+    assert any("below" in error for error in sb.errors) == wrong
+
+
 def test_latency_and_order():
     model, sb = loaded_scoreboard()
     keys = [Key(tag=n, dst_addr=(10 << 24) | n) for n in range(3)]
