@@ -49,6 +49,8 @@ The files are:
 - ``runner.py``: builds ``uaru_top`` once per configuration with the cocotb runner and Verilator and
   runs the cocotb modules. ``review_support.py`` holds the helpers of the reset, exhaustion and review
   tests (fault planting, trie walks by MEM_READ, error log decoding, aimed keys).
+- ``pin_access.py``: records the clock edge of every transfer on the five ports and the level of
+  ``irq``, and drives CSR reads and writes on the pins so that a handshake lands on a chosen edge.
 
 Each result must arrive in key order with its key's tag, and no result may be missing or duplicated.
 Every field of the result is compared with the model's answer for the key's number. A key whose flight
@@ -56,8 +58,8 @@ saw no result stall must leave exactly L clocks after acceptance, and keys accep
 over must never exceed L + 1. Completions must arrive in command order with the expected opcode, tag,
 status, beat count and data. A commit point may not exceed the keys accepted when the completion
 arrives and never decreases. It may fall below the keys accepted when the command arrived, because a
-bubble inserted earlier serves a later request until it has passed the memory, but not below the keys
-accepted L + 8 cycles before that.
+bubble already in the pipeline can perform the command's write, but not below the keys accepted L
+cycles before the command's last beat was accepted.
 
 Every run uses a fixed seed. Verilator 5.052 builds the design with ``--assert`` and
 ``--x-assign unique --x-initial unique``, and the simulation runs with ``+verilator+rand+reset+2``, so
@@ -317,6 +319,33 @@ Tests
        return the transfers counted at the ports on the edges before its handshake, and none of that
        edge or later. KEYS_HI and RESULTS_HI must return the high half latched by the low read. The
        test fails if a handshake misses the edge it was aimed at
+   * - ``test_top_rules::test_rules[...]``
+     - small
+     - The rules of the specification for requests that meet, one case each. CONFIG reads its
+       small-build value. MEM_READ of the last word of every memory id returns the cleared word, and
+       at the depth BAD_COMMAND. W1C writes of IRQ_STATUS bit 0 land every few cycles among corrected
+       errors from keys (a next-hop word hit by MEM_INJECT), first with an error in every cycle, then
+       in about one cycle in three. Every cycle of ``irq`` must follow the rule that an event in the
+       write's cycle wins, for one fixed delay from key to event, and must not fit the opposite rule.
+       IRQ_STATUS reads match ``irq`` in the same cycle, and ``irq`` follows IRQ_ENABLE one cycle
+       after its write takes effect. ERRLOG_POP and ERRLOG_CLEAR act one cycle before, in and one cycle
+       after the cycle in which an error reaches a full log, a log holding the same entry, and a full
+       log with overflow, with the cycle found by ERRLOG_STATUS reads on exact edges. Two uncorrectable
+       and two corrected host-slot errors of one key set the overflow flag and IRQ_STATUS bit 2 with
+       room in the log, and a pop of empty logs changes nothing. With the completion port stalled from
+       idle, five one-beat completions are held, a five-beat sixth command is accepted whole and
+       ``s_cmd_axis_tready`` stays low until the port moves, and commit points show which commands ran.
+       While a command runs exactly one more is accepted. Reads of MOVE_LIMIT and SCRUB_INTERVAL on the
+       edges around a write's effect cycle, also behind a held B response, return the old or the new
+       value as the write timing rule says. HOST_ROUTES, LONG_PREFIX_ROUTES, CUCKOO_MOVES (an insert
+       built to need exactly one move) and ALLOC_FREE are read on the edge of the completion's tvalid
+       rise. After trie route deletes, no key is held and BUBBLES and ALLOC_FREE do not change later
+       than 128 clocks after the completion, and ALLOC_FREE is back at depth - 127 with every route
+       deleted. Every command of a mixed stream under full key rate, with host routes crowded into 16
+       buckets until inserts complete TABLE_FULL, stays within its service-time bound at the reset
+       values and at MOVE_LIMIT 15 and BUCKET_BUDGET 255. SCRUB_CONTROL.ENABLE written in the first
+       cycle after reset leaves SCRUB_POSITION and SCRUB_PASSES at 0 until INIT_DONE, and the scrubber
+       then runs and finds no error
    * - ``test_top_random_init::test_gate_scenario_random_init[...]``
      - small
      - The scenario of the gate-level test (init, 8 next hops, an ECMP group of 3 members, 10 routes of
