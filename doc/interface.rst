@@ -633,7 +633,8 @@ The other places where requests meet are given with their units:
 - Commands against a running command and a stalled completion port (see the start of this
   section).
 - A CSR write against a read of the same register, an interrupt event against a W1C write of its
-  bit, and error log events against ERRLOG_POP and ERRLOG_CLEAR (see Registers and Error log).
+  bit, error log events against ERRLOG_POP and ERRLOG_CLEAR, and an ERRLOG_ENTRY0 read against a
+  pop (see Registers and Error log).
 - A scrub access against changes of the scrub registers (see Scrubber and error injection).
 - Reset against everything in flight, and the first accesses after reset (see Reset and
   initialization).
@@ -921,17 +922,18 @@ Registers
      - ERRLOG_ENTRY0
      - RO
      - 0
-     - Head entry bits 31:0
+     - Bits 31:0 of the entry shown. A read takes a snapshot of the entry (see Error log).
    * - 0x068
      - ERRLOG_ENTRY1
      - RO
      - 0
-     - Head entry bits 63:32
+     - Bits 63:32 of the snapshot entry, or of the entry shown while no snapshot is held
    * - 0x06C
      - ERRLOG_POP
      - WO
      -
-     - Any write removes the head entry
+     - A write with ``wstrb[0]`` set removes the snapshot entry, or the entry shown while no
+       snapshot is held
    * - 0x070
      - SCRUB_CONTROL
      - RW
@@ -1048,9 +1050,9 @@ effects are therefore complete when its B response is handed over.
 
 An access to an unmapped offset returns SLVERR. A write to a read-only register is ignored and
 returns OKAY, and a read of ERRLOG_POP returns 0 with OKAY and removes nothing. Byte strobes are
-honoured. Only the bytes whose strobe is set are written, so a write to IRQ_STATUS or CONTROL with
-``wstrb[0]`` clear changes nothing. A write to ERRLOG_POP removes the head entry whatever its
-data and strobes.
+honoured. Only the bytes whose strobe is set are written, so a write to IRQ_STATUS, CONTROL or
+ERRLOG_POP with ``wstrb[0]`` clear changes nothing. A write to ERRLOG_POP with ``wstrb[0]`` set
+pops whatever its data.
 
 .. list-table:: PROFILE fields
    :header-rows: 1
@@ -1089,11 +1091,33 @@ There are two logs of 16 entries, one for uncorrectable and one for corrected er
 stream of corrected errors never hides an uncorrectable one. A new entry has a repeat count of 1.
 An error with the same memory and address as the newest entry of its log only increments that
 entry's repeat count. An error that finds its log full is counted and sets the log's overflow flag.
-The head entry shown in ERRLOG_ENTRY0 and ERRLOG_ENTRY1 is the uncorrectable log's head if it holds
-any entry, else the corrected log's, and both registers read 0 while both logs are empty.
-ERRLOG_POP removes the head entry shown when the pop acts, and a pop with both logs empty changes
-nothing. A repeat
-that merges into the head entry changes only its repeat count, which is in ERRLOG_ENTRY1.
+
+The entry shown is the uncorrectable log's head if that log holds any entry, else the corrected
+log's head, and it is 0 while both logs are empty. ERRLOG_ENTRY0 returns bits 31:0 of the entry
+shown. A repeat that merges into an entry changes only its repeat count, which is in bits 63:49.
+
+Software reads an entry with ERRLOG_ENTRY0, then ERRLOG_ENTRY1, and then writes ERRLOG_POP. Each
+read of ERRLOG_ENTRY0 takes a snapshot of bits 63:32 of the entry it returns and of the log that
+holds it, or notes that both logs were empty. While the snapshot is held:
+
+- ERRLOG_ENTRY1 returns the snapshot's bits 63:32, also after an uncorrectable error has become
+  the entry shown, so the two halves always belong to one entry.
+- ERRLOG_POP removes the head of the snapshot's log, which is the entry that ERRLOG_ENTRY0
+  returned, and leaves the other log unchanged. An entry logged after the read is therefore never
+  popped unread.
+- A snapshot taken while both logs were empty gives 0 in ERRLOG_ENTRY1, and a pop removes nothing.
+
+A pop or a clear ends the snapshot when it acts, and the next read of ERRLOG_ENTRY0 takes a new
+one. Without a snapshot (after reset, a pop or a clear), ERRLOG_ENTRY1 returns bits 63:32 of the
+entry shown and ERRLOG_POP removes the entry shown when the pop acts. A pop with both logs empty
+changes nothing. The read timing of Registers orders a read against a pop or clear. A read of
+ERRLOG_ENTRY0 whose AR handshake falls before the cycle in which the pop or clear acts takes its
+snapshot first, and the pop or clear then ends it (a pop removes the entry that the read
+returned). A read whose handshake falls in that cycle or later sees the logs after it.
+
+The snapshot keeps the repeat count that its ERRLOG_ENTRY0 read saw. Repeats that merge into the
+entry after that read are counted in ECC_CORRECTED or ECC_UNCORRECTABLE and set their IRQ_STATUS
+bit, but they are not shown, and the pop removes them with the entry.
 
 Each log takes at most one error per cycle. When several errors of one type reach the log in one
 cycle, all are counted and one is logged or merged. The others are not logged, and they set the

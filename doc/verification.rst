@@ -410,8 +410,9 @@ model. A bench marked full is built with the full-size tables. The model tests n
      - The host table fill at full size, marked ``long`` and run by ``make hostfill`` only
    * - ``dv/unit/fabric/test_fabric.py::test_fabric[...]``
      - unit
-     - Nine cases on the maintenance arbiter (ordering, upstream after downstream, sequence wrap,
-       reset in mid-traffic, and the queue-busy output), the init engine and the error logs
+     - Ten cases on the maintenance arbiter (ordering, upstream after downstream, sequence wrap,
+       reset in mid-traffic, and the queue-busy output), the init engine and the error logs, pops
+       that name a log included
    * - ``dv/unit/front/test_front.py::test_intake_and_output``
      - full
      - The key intake and result output: ready after init, full rate and flow hash, 7 keys in 8
@@ -424,8 +425,8 @@ model. A bench marked full is built with the full-size tables. The model tests n
      - full, unit
      - The host interface: CSRs from the first cycle after reset, pulses, counters and ``irq``,
        malformed commands, table and memory commands, commit points, completion backpressure and
-       retire waits, random mixes, reset in traffic and index limits (four of the eleven cases at
-       the small size)
+       retire waits, random mixes, reset in traffic, index limits, and the error log snapshot and
+       ERRLOG_POP strobe (four of the thirteen cases at the small size)
    * - ``dv/unit/hostlp/test_hostlp.py::test_hostlp_small``
      - unit
      - Host and long-prefix lookups against the model, maintenance reads and updates, long-prefix
@@ -572,7 +573,7 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist, one worker per core by default (``make test
-JOBS=3`` for fewer). It collects 211 tests: the model tests, the scoreboard tests, the unit tests and
+JOBS=3`` for fewer). It collects 212 tests: the model tests, the scoreboard tests, the unit tests and
 every top-level test except those marked ``long`` and the netlist test in ``dv/gate``. The one
 ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host table fill at
 full size, which simulates several million clocks and runs outside CI with ``make hostfill``. The

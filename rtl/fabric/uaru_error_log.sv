@@ -2,18 +2,19 @@
 module uaru_error_log
   import uaru_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  ecc_event_t        ram_fabric_ecc              [NumEccPort],
-    input  logic              csr_fabric_errlog_pop,
-    input  logic              csr_fabric_errlog_clear,
-    output logic       [63:0] fabric_csr_errlog_entry,
-    output logic       [31:0] fabric_csr_errlog_status,
-    output logic       [31:0] fabric_csr_ecc_corrected,
-    output logic       [31:0] fabric_csr_ecc_uncorrectable,
-    output logic              fabric_csr_irq_corrected,
-    output logic              fabric_csr_irq_uncorrectable,
-    output logic              fabric_csr_irq_overflow
+    input  logic               clk,
+    input  logic               rst_n,
+    input  ecc_event_t         ram_fabric_ecc              [NumEccPort],
+    input  logic               csr_fabric_errlog_pop,
+    input  errlog_sel_e        csr_fabric_errlog_pop_sel,
+    input  logic               csr_fabric_errlog_clear,
+    output logic        [63:0] fabric_csr_errlog_entry,
+    output logic        [31:0] fabric_csr_errlog_status,
+    output logic        [31:0] fabric_csr_ecc_corrected,
+    output logic        [31:0] fabric_csr_ecc_uncorrectable,
+    output logic               fabric_csr_irq_corrected,
+    output logic               fabric_csr_irq_uncorrectable,
+    output logic               fabric_csr_irq_overflow
 );
 
   localparam int unsigned LogDepth = 16;
@@ -176,6 +177,18 @@ module uaru_error_log
   logic                 corr_overflow;
   logic                 uncorr_overflow_pulse;
   logic                 corr_overflow_pulse;
+  logic                 pop_uncorr;
+  logic                 pop_corr;
+
+  // POP SELECT
+  // A snapshot taken by an ERRLOG_ENTRY0 read names its log, and the pop then
+  // leaves the other log alone even when the entry shown has changed since.
+  assign pop_uncorr = csr_fabric_errlog_pop && (csr_fabric_errlog_pop_sel == ERRLOG_UNCORR ||
+                                                (csr_fabric_errlog_pop_sel == ERRLOG_SHOWN &&
+                                                 !uncorr_empty));
+  assign pop_corr = csr_fabric_errlog_pop && (csr_fabric_errlog_pop_sel == ERRLOG_CORR ||
+                                              (csr_fabric_errlog_pop_sel == ERRLOG_SHOWN &&
+                                               uncorr_empty));
 
   uaru_error_queue #(
       .Depth(LogDepth)
@@ -186,7 +199,7 @@ module uaru_error_log
       .event_valid   (count_uncorr_q != '0),
       .event_data    (event_uncorr_q),
       .event_lost    (count_uncorr_q > EventCountW'(1)),
-      .pop           (csr_fabric_errlog_pop && !uncorr_empty),
+      .pop           (pop_uncorr),
       .head_entry    (uncorr_head),
       .empty         (uncorr_empty),
       .count         (uncorr_count),
@@ -203,7 +216,7 @@ module uaru_error_log
       .event_valid   (count_corr_q != '0),
       .event_data    (event_corr_q),
       .event_lost    (count_corr_q > EventCountW'(1)),
-      .pop           (csr_fabric_errlog_pop && uncorr_empty),
+      .pop           (pop_corr),
       .head_entry    (corr_head),
       .empty         (corr_empty),
       .count         (corr_count),

@@ -22,36 +22,26 @@ module uaru_error_queue
 );
 
   localparam int unsigned PtrW = $clog2(Depth);
-  localparam int unsigned RepeatW = 15;
-  localparam logic [RepeatW-1:0] RepeatMax = '1;
+  localparam logic [ErrLogRepeatW-1:0] RepeatMax = '1;
 
   if (Depth != 2 ** PtrW) begin : gen_bad_depth
     $error("uaru_error_queue depth must be a power of two");
   end
 
-  typedef struct packed {
-    logic [RepeatW-1:0]     repeat_count;  // 63:49
-    ecc_source_e            source;        // 48:47
-    logic                   uncorr;        // 46
-    logic [MaintCheckW-1:0] syndrome;      // 45:30
-    logic [MaintAddrW-1:0]  addr;          // 29:6
-    mem_id_e                mem;           // 5:0
-  } entry_t;
-
-  entry_t            entries    [Depth];
-  logic   [PtrW-1:0] write_ptr;
-  logic   [PtrW-1:0] read_ptr;
-  logic   [PtrW-1:0] newest_ptr;
+  errlog_entry_t            entries    [Depth];
+  logic          [PtrW-1:0] write_ptr;
+  logic          [PtrW-1:0] read_ptr;
+  logic          [PtrW-1:0] newest_ptr;
   // Only the memory and address of the newest entry are compared
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t            newest;
+  errlog_entry_t            newest;
   /* verilator lint_on UNUSEDSIGNAL */
-  entry_t            new_entry;
-  logic              full;
-  logic              pop_head;
-  logic              merge;
-  logic              push;
-  logic              drop;
+  errlog_entry_t            new_entry;
+  logic                     full;
+  logic                     pop_head;
+  logic                     merge;
+  logic                     push;
+  logic                     drop;
 
   assign full = (count == CountW'(Depth));
   assign empty = (count == '0);
@@ -69,7 +59,7 @@ module uaru_error_queue
 
   always_comb begin
     new_entry              = '0;
-    new_entry.repeat_count = RepeatW'(1);
+    new_entry.repeat_count = ErrLogRepeatW'(1);
     new_entry.source       = event_data.source;
     new_entry.uncorr       = event_data.uncorr;
     new_entry.syndrome     = event_data.syndrome;

@@ -27,6 +27,7 @@ module uaru_fabric
     output logic        [            31:0] fabric_csr_init_progress,
     // error log and counters
     input  logic                           csr_fabric_errlog_pop,
+    input  errlog_sel_e                    csr_fabric_errlog_pop_sel,
     input  logic                           csr_fabric_errlog_clear,
     output logic        [            63:0] fabric_csr_errlog_entry,
     output logic        [            31:0] fabric_csr_errlog_status,
@@ -68,6 +69,7 @@ module uaru_fabric
       .rst_n                       (rst_n),
       .ram_fabric_ecc              (ram_fabric_ecc),
       .csr_fabric_errlog_pop       (csr_fabric_errlog_pop),
+      .csr_fabric_errlog_pop_sel   (csr_fabric_errlog_pop_sel),
       .csr_fabric_errlog_clear     (csr_fabric_errlog_clear),
       .fabric_csr_errlog_entry     (fabric_csr_errlog_entry),
       .fabric_csr_errlog_status    (fabric_csr_errlog_status),

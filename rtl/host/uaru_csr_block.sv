@@ -2,70 +2,71 @@
 module uaru_csr_block
   import uaru_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // AXI4-Lite
-    input  logic                      s_csr_axil_awvalid,
-    output logic                      s_csr_axil_awready,
-    input  logic     [  CsrAddrW-1:0] s_csr_axil_awaddr,
+    input  logic                         s_csr_axil_awvalid,
+    output logic                         s_csr_axil_awready,
+    input  logic        [  CsrAddrW-1:0] s_csr_axil_awaddr,
     // Protection bits are accepted and not checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic     [           2:0] s_csr_axil_awprot,
+    input  logic        [           2:0] s_csr_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      s_csr_axil_wvalid,
-    output logic                      s_csr_axil_wready,
-    input  logic     [  CsrDataW-1:0] s_csr_axil_wdata,
-    input  logic     [           3:0] s_csr_axil_wstrb,
-    output logic                      s_csr_axil_bvalid,
-    input  logic                      s_csr_axil_bready,
-    output logic     [           1:0] s_csr_axil_bresp,
-    input  logic                      s_csr_axil_arvalid,
-    output logic                      s_csr_axil_arready,
-    input  logic     [  CsrAddrW-1:0] s_csr_axil_araddr,
+    input  logic                         s_csr_axil_wvalid,
+    output logic                         s_csr_axil_wready,
+    input  logic        [  CsrDataW-1:0] s_csr_axil_wdata,
+    input  logic        [           3:0] s_csr_axil_wstrb,
+    output logic                         s_csr_axil_bvalid,
+    input  logic                         s_csr_axil_bready,
+    output logic        [           1:0] s_csr_axil_bresp,
+    input  logic                         s_csr_axil_arvalid,
+    output logic                         s_csr_axil_arready,
+    input  logic        [  CsrAddrW-1:0] s_csr_axil_araddr,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic     [           2:0] s_csr_axil_arprot,
+    input  logic        [           2:0] s_csr_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                      s_csr_axil_rvalid,
-    input  logic                      s_csr_axil_rready,
-    output logic     [  CsrDataW-1:0] s_csr_axil_rdata,
-    output logic     [           1:0] s_csr_axil_rresp,
-    output logic                      irq,
+    output logic                         s_csr_axil_rvalid,
+    input  logic                         s_csr_axil_rready,
+    output logic        [  CsrDataW-1:0] s_csr_axil_rdata,
+    output logic        [           1:0] s_csr_axil_rresp,
+    output logic                         irq,
     // status inputs
-    input  logic                      fabric_init_done,
-    input  logic     [          31:0] fabric_csr_init_progress,
-    input  logic                      seq_csr_busy,
-    input  logic                      cpl_csr_stalled,
-    input  logic     [          31:0] route_csr_alloc_free        [NumAllocator],
-    input  logic     [          31:0] route_csr_host_routes,
-    input  logic     [          31:0] route_csr_lp_routes,
-    input  logic     [          31:0] route_csr_cuckoo_moves,
-    input  logic     [ AclTables-1:0] intake_csr_acl_version,
-    input  logic     [          31:0] scrub_csr_position,
-    input  logic     [          31:0] scrub_csr_passes,
+    input  logic                         fabric_init_done,
+    input  logic        [          31:0] fabric_csr_init_progress,
+    input  logic                         seq_csr_busy,
+    input  logic                         cpl_csr_stalled,
+    input  logic        [          31:0] route_csr_alloc_free        [NumAllocator],
+    input  logic        [          31:0] route_csr_host_routes,
+    input  logic        [          31:0] route_csr_lp_routes,
+    input  logic        [          31:0] route_csr_cuckoo_moves,
+    input  logic        [ AclTables-1:0] intake_csr_acl_version,
+    input  logic        [          31:0] scrub_csr_position,
+    input  logic        [          31:0] scrub_csr_passes,
     // events
-    input  logic                      intake_csr_key_accepted,
-    input  logic                      intake_csr_bubble_forced,
-    input  logic                      output_csr_result_sent,
-    input  logic                      parser_csr_cmd_received,
-    input  logic                      cpl_csr_sent,
-    input  logic                      cpl_csr_bad_sent,
+    input  logic                         intake_csr_key_accepted,
+    input  logic                         intake_csr_bubble_forced,
+    input  logic                         output_csr_result_sent,
+    input  logic                         parser_csr_cmd_received,
+    input  logic                         cpl_csr_sent,
+    input  logic                         cpl_csr_bad_sent,
     // error log
-    output logic                      csr_fabric_errlog_pop,
-    output logic                      csr_fabric_errlog_clear,
-    input  logic     [          63:0] fabric_csr_errlog_entry,
-    input  logic     [          31:0] fabric_csr_errlog_status,
-    input  logic     [          31:0] fabric_csr_ecc_corrected,
-    input  logic     [          31:0] fabric_csr_ecc_uncorrectable,
-    input  logic                      fabric_csr_irq_corrected,
-    input  logic                      fabric_csr_irq_uncorrectable,
-    input  logic                      fabric_csr_irq_overflow,
+    output logic                         csr_fabric_errlog_pop,
+    output errlog_sel_e                  csr_fabric_errlog_pop_sel,
+    output logic                         csr_fabric_errlog_clear,
+    input  logic        [          63:0] fabric_csr_errlog_entry,
+    input  logic        [          31:0] fabric_csr_errlog_status,
+    input  logic        [          31:0] fabric_csr_ecc_corrected,
+    input  logic        [          31:0] fabric_csr_ecc_uncorrectable,
+    input  logic                         fabric_csr_irq_corrected,
+    input  logic                         fabric_csr_irq_uncorrectable,
+    input  logic                         fabric_csr_irq_overflow,
     // control outputs
-    output profile_t [NumProfile-1:0] csr_intake_profile,
-    output logic     [           3:0] csr_route_move_limit,
-    output logic     [           7:0] csr_route_bucket_budget,
-    output logic                      csr_scrub_enable,
-    output logic     [          15:0] csr_scrub_interval,
-    output logic     [          15:0] csr_scrub_timer
+    output profile_t    [NumProfile-1:0] csr_intake_profile,
+    output logic        [           3:0] csr_route_move_limit,
+    output logic        [           7:0] csr_route_bucket_budget,
+    output logic                         csr_scrub_enable,
+    output logic        [          15:0] csr_scrub_interval,
+    output logic        [          15:0] csr_scrub_timer
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -285,9 +286,49 @@ module uaru_csr_block
       csr_fabric_errlog_pop   <= 1'b0;
     end else if (csr_fabric_errlog_clear || csr_fabric_errlog_pop || write_fire) begin
       csr_fabric_errlog_clear <= write_hits(CsrControl) && w_strb_q[0] && w_data_q[0];
-      csr_fabric_errlog_pop   <= write_hits(CsrErrLogPop);
+      csr_fabric_errlog_pop   <= write_hits(CsrErrLogPop) && w_strb_q[0];
     end
   end
+
+  // ERROR LOG SNAPSHOT
+  // Only the repeat count and the type of the entry shown are decoded
+  /* verilator lint_off UNUSEDSIGNAL */
+  errlog_entry_t             errlog_shown;
+  /* verilator lint_on UNUSEDSIGNAL */
+  errlog_sel_e               errlog_shown_sel;
+  logic                      errlog_entry0_read;
+  errlog_sel_e               errlog_view_q;  // ERRLOG_SHOWN while no snapshot is held
+  logic          [WordW-1:0] errlog_high_q;
+
+  // A read of ERRLOG_ENTRY0 keeps the upper half of the entry it returns and
+  // the log it came from, for ERRLOG_ENTRY1 and ERRLOG_POP. A pop or clear
+  // ends the snapshot and wins over one taken in its own cycle, because that
+  // read returned the log as it stood before the pop.
+  assign errlog_shown = errlog_entry_t'(fabric_csr_errlog_entry);
+  assign errlog_entry0_read = ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrErrLogEntry0;
+
+  // A logged entry has a repeat count of at least one, and the view is zero
+  // only while both logs are empty.
+  always_comb begin
+    if (errlog_shown.repeat_count == '0) errlog_shown_sel = ERRLOG_NONE;
+    else if (errlog_shown.uncorr) errlog_shown_sel = ERRLOG_UNCORR;
+    else errlog_shown_sel = ERRLOG_CORR;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) errlog_view_q <= ERRLOG_SHOWN;
+    else if (csr_fabric_errlog_pop || csr_fabric_errlog_clear) errlog_view_q <= ERRLOG_SHOWN;
+    else if (errlog_entry0_read) errlog_view_q <= errlog_shown_sel;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) errlog_high_q <= '0;
+    else if (errlog_entry0_read) errlog_high_q <= fabric_csr_errlog_entry[63:32];
+  end
+
+  // A read of ERRLOG_ENTRY0 in the cycle of the pop has returned the entry
+  // shown now, so the pop takes that one and not an older snapshot.
+  assign csr_fabric_errlog_pop_sel = errlog_entry0_read ? ERRLOG_SHOWN : errlog_view_q;
 
   // INTERRUPT
   // A new event wins over a write-one-to-clear of the same bit in one cycle.
@@ -394,7 +435,10 @@ module uaru_csr_block
         CsrEccUncorrectable: read_value = fabric_csr_ecc_uncorrectable;
         CsrErrLogStatus: read_value = fabric_csr_errlog_status;
         CsrErrLogEntry0: read_value = fabric_csr_errlog_entry[31:0];
-        CsrErrLogEntry1: read_value = fabric_csr_errlog_entry[63:32];
+        CsrErrLogEntry1: begin
+          read_value = (errlog_view_q != ERRLOG_SHOWN) ? errlog_high_q :
+              fabric_csr_errlog_entry[63:32];
+        end
         CsrBucketBudget: read_value = 32'(bucket_budget_q);
         CsrScrubControl: read_value = 32'(scrub_enable_q);
         CsrScrubInterval: read_value = 32'(scrub_interval_q);

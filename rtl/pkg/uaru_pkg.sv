@@ -370,6 +370,26 @@ package uaru_pkg;
     logic [MaintCheckW-1:0] syndrome;
   } ecc_event_t;
 
+  // ERROR LOG
+  localparam int unsigned ErrLogRepeatW = 15;
+
+  typedef struct packed {
+    logic [ErrLogRepeatW-1:0] repeat_count;  // 63:49, saturating
+    ecc_source_e              source;        // 48:47
+    logic                     uncorr;        // 46
+    logic [MaintCheckW-1:0]   syndrome;      // 45:30
+    logic [MaintAddrW-1:0]    addr;          // 29:6
+    mem_id_e                  mem;           // 5:0
+  } errlog_entry_t;
+
+  // Log that ERRLOG_POP removes from
+  typedef enum logic [1:0] {
+    ERRLOG_SHOWN  = 2'd0,  // no snapshot held: the log of the entry shown
+    ERRLOG_UNCORR = 2'd1,
+    ERRLOG_CORR   = 2'd2,
+    ERRLOG_NONE   = 2'd3   // snapshot taken with both logs empty
+  } errlog_sel_e;
+
   typedef struct packed {
     logic                  active;
     logic [MaintAddrW-1:0] addr;

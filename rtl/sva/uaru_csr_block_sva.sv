@@ -2,46 +2,64 @@
 module uaru_csr_block_sva
   import uaru_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                live_q,
-    input logic                s_csr_axil_awready,
-    input logic                s_csr_axil_wready,
-    input logic                s_csr_axil_arvalid,
-    input logic                s_csr_axil_arready,
-    input logic [CsrAddrW-1:0] s_csr_axil_araddr,
-    input logic                s_csr_axil_rvalid,
-    input logic                s_csr_axil_rready,
-    input logic [CsrDataW-1:0] s_csr_axil_rdata,
-    input logic                aw_held_q,
-    input logic                w_held_q,
-    input logic                s_csr_axil_bvalid,
-    input logic                write_fire,
-    input logic                read_fire,
-    input logic                ar_held_q,
-    input logic [CsrAddrW-1:0] ar_addr_q,
-    input logic                output_csr_result_sent,
-    input logic                result_sent_q,
-    input logic [        63:0] keys_q,
-    input logic [        31:0] keys_hi_q,
-    input logic [        63:0] results_q,
-    input logic [        31:0] results_hi_q,
-    input logic                intake_csr_bubble_forced,
-    input logic                parser_csr_cmd_received,
-    input logic                cpl_csr_sent,
-    input logic [        31:0] bubbles_q,
-    input logic [        31:0] commands_q,
-    input logic [        31:0] completions_q,
-    input logic                irq,
-    input logic [         3:0] irq_status_q,
-    input logic [         3:0] irq_enable_q
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       live_q,
+    input logic                       s_csr_axil_awready,
+    input logic                       s_csr_axil_wready,
+    input logic                       s_csr_axil_arvalid,
+    input logic                       s_csr_axil_arready,
+    input logic        [CsrAddrW-1:0] s_csr_axil_araddr,
+    input logic                       s_csr_axil_rvalid,
+    input logic                       s_csr_axil_rready,
+    input logic        [CsrDataW-1:0] s_csr_axil_rdata,
+    input logic                       aw_held_q,
+    input logic        [CsrAddrW-1:2] write_word,
+    input logic                       write_byte0_strobe,
+    input logic                       w_held_q,
+    input logic                       s_csr_axil_bvalid,
+    input logic                       write_fire,
+    input logic                       read_fire,
+    input logic                       ar_held_q,
+    input logic        [CsrAddrW-1:0] ar_addr_q,
+    input logic                       output_csr_result_sent,
+    input logic                       result_sent_q,
+    input logic        [        63:0] keys_q,
+    input logic        [        31:0] keys_hi_q,
+    input logic        [        63:0] results_q,
+    input logic        [        31:0] results_hi_q,
+    input logic                       intake_csr_bubble_forced,
+    input logic                       parser_csr_cmd_received,
+    input logic                       cpl_csr_sent,
+    input logic        [        31:0] bubbles_q,
+    input logic        [        31:0] commands_q,
+    input logic        [        31:0] completions_q,
+    input logic                       irq,
+    input logic        [         3:0] irq_status_q,
+    input logic        [         3:0] irq_enable_q,
+    input logic                       csr_fabric_errlog_pop,
+    input logic                       csr_fabric_errlog_clear,
+    input logic        [        63:0] fabric_csr_errlog_entry,
+    input logic                       errlog_entry0_read,
+    input errlog_sel_e                errlog_view_q,
+    input logic        [        31:0] errlog_high_q
 );
 
   logic keys_lo_read;
   logic results_lo_read;
+  logic errlog_entry1_read;
+  logic errlog_pop_write;
+  logic errlog_end;
+  /* verilator lint_off UNUSEDSIGNAL */
+  errlog_entry_t errlog_snapshot;  // upper half only
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign keys_lo_read = ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrKeysLo;
   assign results_lo_read = ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrResultsLo;
+  assign errlog_entry1_read = ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrErrLogEntry1;
+  assign errlog_pop_write = write_fire && {write_word, 2'b00} == CsrErrLogPop;
+  assign errlog_end = csr_fabric_errlog_pop || csr_fabric_errlog_clear;
+  assign errlog_snapshot = errlog_entry_t'({errlog_high_q, 32'd0});
 
   // Lint sees the reset as both synchronous and asynchronous once it
   // is sampled by a disable condition.
@@ -123,6 +141,41 @@ module uaru_csr_block_sva
   )));
   assert property (@(posedge clk) disable iff (!rst_n) !keys_lo_read |=> $stable(keys_hi_q));
   assert property (@(posedge clk) disable iff (!rst_n) !results_lo_read |=> $stable(results_hi_q));
+
+  // ERROR LOG SNAPSHOT
+  // The snapshot holds the upper half of the entry that ERRLOG_ENTRY0 returned
+  // and its log until a pop or clear.
+  assert property (@(posedge clk) disable iff (!rst_n) csr_fabric_errlog_pop |-> $past(
+      errlog_pop_write && write_byte0_strobe
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    errlog_pop_write && !write_byte0_strobe |=> !csr_fabric_errlog_pop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    errlog_entry0_read && !errlog_end |=> errlog_high_q == $past(
+      fabric_csr_errlog_entry[63:32]
+  ) && errlog_view_q != ERRLOG_SHOWN);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    errlog_entry0_read && !errlog_end |=> s_csr_axil_rdata == $past(
+      fabric_csr_errlog_entry[31:0]
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !errlog_entry0_read |=> $stable(
+      errlog_high_q
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !errlog_entry0_read && !errlog_end |=> $stable(
+      errlog_view_q
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) errlog_end |=> errlog_view_q == ERRLOG_SHOWN);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    errlog_entry1_read && errlog_view_q != ERRLOG_SHOWN |=> s_csr_axil_rdata == $past(
+      errlog_high_q
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    errlog_view_q == ERRLOG_NONE |-> errlog_snapshot.repeat_count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    errlog_view_q == ERRLOG_UNCORR || errlog_view_q == ERRLOG_CORR |->
+      errlog_snapshot.repeat_count != '0 &&
+      errlog_snapshot.uncorr == (errlog_view_q == ERRLOG_UNCORR));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -140,6 +193,8 @@ bind uaru_csr_block uaru_csr_block_sva u_csr_block_sva (
     .s_csr_axil_rready       (s_csr_axil_rready),
     .s_csr_axil_rdata        (s_csr_axil_rdata),
     .aw_held_q               (aw_held_q),
+    .write_word              (aw_addr_q[CsrAddrW-1:2]),
+    .write_byte0_strobe      (w_strb_q[0]),
     .w_held_q                (w_held_q),
     .s_csr_axil_bvalid       (s_csr_axil_bvalid),
     .write_fire              (write_fire),
@@ -160,5 +215,11 @@ bind uaru_csr_block uaru_csr_block_sva u_csr_block_sva (
     .completions_q           (completions_q),
     .irq                     (irq),
     .irq_status_q            (irq_status_q),
-    .irq_enable_q            (irq_enable_q)
+    .irq_enable_q            (irq_enable_q),
+    .csr_fabric_errlog_pop   (csr_fabric_errlog_pop),
+    .csr_fabric_errlog_clear (csr_fabric_errlog_clear),
+    .fabric_csr_errlog_entry (fabric_csr_errlog_entry),
+    .errlog_entry0_read      (errlog_entry0_read),
+    .errlog_view_q           (errlog_view_q),
+    .errlog_high_q           (errlog_high_q)
 );

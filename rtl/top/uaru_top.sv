@@ -140,6 +140,7 @@ module uaru_top
   logic                             intake_csr_bubble_forced;
   logic                             output_csr_result_sent;
   logic                             csr_fabric_errlog_pop;
+  errlog_sel_e                      csr_fabric_errlog_pop_sel;
   logic                             csr_fabric_errlog_clear;
   logic          [            63:0] fabric_csr_errlog_entry;
   logic          [            31:0] fabric_csr_errlog_status;
@@ -294,6 +295,7 @@ module uaru_top
       .fabric_init_done            (fabric_init_done),
       .fabric_csr_init_progress    (fabric_csr_init_progress),
       .csr_fabric_errlog_pop       (csr_fabric_errlog_pop),
+      .csr_fabric_errlog_pop_sel   (csr_fabric_errlog_pop_sel),
       .csr_fabric_errlog_clear     (csr_fabric_errlog_clear),
       .fabric_csr_errlog_entry     (fabric_csr_errlog_entry),
       .fabric_csr_errlog_status    (fabric_csr_errlog_status),
@@ -526,6 +528,7 @@ module uaru_top
       .intake_csr_bubble_forced    (intake_csr_bubble_forced),
       .output_csr_result_sent      (output_csr_result_sent),
       .csr_fabric_errlog_pop       (csr_fabric_errlog_pop),
+      .csr_fabric_errlog_pop_sel   (csr_fabric_errlog_pop_sel),
       .csr_fabric_errlog_clear     (csr_fabric_errlog_clear),
       .fabric_csr_errlog_entry     (fabric_csr_errlog_entry),
       .fabric_csr_errlog_status    (fabric_csr_errlog_status),

@@ -174,6 +174,7 @@ module uaru_acl_walk_harness
       .fabric_init_done            (init_done),
       .fabric_csr_init_progress    (init_progress),
       .csr_fabric_errlog_pop       (1'b0),
+      .csr_fabric_errlog_pop_sel   (ERRLOG_SHOWN),
       .csr_fabric_errlog_clear     (1'b0),
       .fabric_csr_errlog_entry     (errlog_entry),
       .fabric_csr_errlog_status    (errlog_status),

@@ -21,6 +21,7 @@ NUM_ECC_PORT = 44
 RETIRE_STAGE = 53
 QUEUE_LIMIT = 5  # head register plus four queue entries
 MAX_DEPTH_SMALL = 2048  # deepest memory of the small build
+POP_SHOWN, POP_UNCORR, POP_CORR, POP_NONE = 0, 1, 2, 3  # log that a pop removes from
 
 
 async def reset(dut, ready=1):
@@ -34,6 +35,7 @@ async def reset(dut, ready=1):
     dut.output_fabric_slot_retire.value = 0
     dut.update_fabric_ready.value = ready
     dut.csr_fabric_errlog_pop.value = 0
+    dut.csr_fabric_errlog_pop_sel.value = POP_SHOWN
     dut.csr_fabric_errlog_clear.value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -369,13 +371,16 @@ class ErrorLogModel:
         return (len(self.queues[1]) | len(self.queues[0]) << 8 | self.overflow[1] << 16
                 | self.overflow[0] << 17)
 
-    def edge(self, events, pop, clear):
+    def edge(self, events, pop, clear, sel=POP_SHOWN):
         """Clock edge: events are this cycle's port inputs, pop and clear this cycle's CSR
-        strobes. Events reach the queues two edges later, after the group and final picks."""
+        strobes, sel the log the pop names. Events reach the queues two edges later, after the
+        group and final picks."""
         picked = self.pipe[0]
         self.pipe = [self.pipe[1], events]
-        pop_uncorr = pop and bool(self.queues[1])
-        pop_corr = pop and not self.queues[1] and bool(self.queues[0])
+        if sel == POP_SHOWN:
+            sel = POP_UNCORR if self.queues[1] else POP_CORR
+        pop_uncorr = pop and sel == POP_UNCORR and bool(self.queues[1])
+        pop_corr = pop and sel == POP_CORR and bool(self.queues[0])
         overflow_pulse = 0
         for kind, popped in ((1, pop_uncorr), (0, pop_corr)):
             of_kind = [event for event in picked if event["uncorr"] == kind]
@@ -410,7 +415,7 @@ class ErrorLogModel:
         self.irq_overflow = overflow_pulse
 
 
-async def errlog_cycle(dut, model, events, pop=0, clear=0):
+async def errlog_cycle(dut, model, events, pop=0, clear=0, sel=POP_SHOWN):
     """events: {port: event dict}. Checks the CSR view before the edge."""
     await FallingEdge(dut.clk)
     assert int(dut.fabric_csr_errlog_entry.value) == model.head()
@@ -426,8 +431,9 @@ async def errlog_cycle(dut, model, events, pop=0, clear=0):
         flat |= ECC_EVENT.pack(valid=1, **event) << (port * ECC_EVENT.width)
     dut.ram_fabric_ecc_flat.value = flat
     dut.csr_fabric_errlog_pop.value = pop
+    dut.csr_fabric_errlog_pop_sel.value = sel
     dut.csr_fabric_errlog_clear.value = clear
-    model.edge([events[port] for port in sorted(events)], pop, clear)
+    model.edge([events[port] for port in sorted(events)], pop, clear, sel)
 
 
 def event(mem, addr, uncorr=0, source=0, syndrome=0x21):
@@ -506,9 +512,55 @@ async def error_log_random(dut):
         await errlog_cycle(dut, model, events, pop=int(rng.random() < 0.15))
 
 
+@cocotb.test()
+async def error_log_pop_select(dut):
+    """A pop that names a log removes that log's head, whichever entry is shown, and a pop
+    that names no log removes nothing."""
+    await reset(dut)
+    model = ErrorLogModel()
+    for _ in range(3):
+        await errlog_cycle(dut, model, {})
+    # A corrected entry is shown, then an uncorrectable one arrives and is shown instead
+    await errlog_cycle(dut, model, {7: event(7, 0x12)})
+    for _ in range(3):
+        await errlog_cycle(dut, model, {})
+    await errlog_cycle(dut, model, {11: event(11, 0x34, uncorr=1)})
+    for _ in range(3):
+        await errlog_cycle(dut, model, {})
+    assert len(model.queues[0]) == 1 and len(model.queues[1]) == 1
+    await errlog_cycle(dut, model, {}, pop=1, sel=POP_CORR)
+    await errlog_cycle(dut, model, {})
+    assert not model.queues[0] and len(model.queues[1]) == 1
+    # No log named: nothing leaves, also with both logs holding entries
+    await errlog_cycle(dut, model, {20: event(20, 0x56)})
+    for _ in range(3):
+        await errlog_cycle(dut, model, {})
+    await errlog_cycle(dut, model, {}, pop=1, sel=POP_NONE)
+    await errlog_cycle(dut, model, {})
+    assert len(model.queues[0]) == 1 and len(model.queues[1]) == 1
+    await errlog_cycle(dut, model, {}, pop=1, sel=POP_UNCORR)
+    await errlog_cycle(dut, model, {})
+    assert len(model.queues[0]) == 1 and not model.queues[1]
+
+    # Pops that name a log while events arrive, a named log always holding an entry
+    rng = random.Random(47)
+    for _ in range(3000):
+        events = {}
+        if rng.random() < 0.3:
+            for _ in range(rng.choice([1, 1, 2])):
+                port = rng.randrange(NUM_ECC_PORT)
+                events[port] = event(port, rng.randrange(4), uncorr=int(rng.random() < 0.4),
+                                     source=rng.randrange(3), syndrome=rng.getrandbits(9))
+        named = [POP_SHOWN, POP_NONE] + [sel for sel, kind in ((POP_UNCORR, 1), (POP_CORR, 0))
+                                         if model.queues[kind]]
+        await errlog_cycle(dut, model, events, pop=int(rng.random() < 0.15), sel=rng.choice(named))
+    assert model.counters[0] > 300 and model.counters[1] > 200
+
+
 TESTCASES = ["arbiter_ordering", "arbiter_upstream_after_downstream", "arbiter_seq_wrap",
              "arbiter_reset_mid_traffic", "init_engine_walk", "init_engine_ready_early",
-             "init_engine_reset_mid_walk", "error_log_merge_and_overflow", "error_log_random"]
+             "init_engine_reset_mid_walk", "error_log_merge_and_overflow", "error_log_random",
+             "error_log_pop_select"]
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)

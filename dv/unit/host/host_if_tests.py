@@ -23,7 +23,7 @@ from host_env import (CMD_BEATS, LATENCY, MEM_BARRIER, MEM_DEPTH, MEM_ECMP_GROUP
 
 # CSR MAP
 CSR_ID, CSR_VERSION, CSR_CONTROL, CSR_STATUS = 0x000, 0x004, 0x008, 0x00C
-CSR_INIT_PROGRESS, CSR_CONFIG, CSR_MOVE_LIMIT = 0x010, 0x014, 0x018
+CSR_INIT_PROGRESS, CSR_CONFIG, CSR_MOVE_LIMIT, CSR_BUCKET_BUDGET = 0x010, 0x014, 0x018, 0x01C
 CSR_IRQ_STATUS, CSR_IRQ_ENABLE = 0x020, 0x024
 CSR_KEYS_LO, CSR_KEYS_HI, CSR_RESULTS_LO, CSR_RESULTS_HI = 0x030, 0x034, 0x038, 0x03C
 CSR_BUBBLES, CSR_COMMANDS, CSR_COMPLETIONS = 0x040, 0x044, 0x048
@@ -37,7 +37,7 @@ MAPPED = {CSR_ID, CSR_VERSION, CSR_CONTROL, CSR_STATUS, CSR_INIT_PROGRESS, CSR_C
           CSR_RESULTS_LO, CSR_RESULTS_HI, CSR_BUBBLES, CSR_COMMANDS, CSR_COMPLETIONS,
           CSR_ECC_CORRECTED, CSR_ECC_UNCORRECTABLE, CSR_ERRLOG_STATUS, CSR_ERRLOG_ENTRY0,
           CSR_ERRLOG_ENTRY1, CSR_ERRLOG_POP}
-MAPPED |= {0x01C, 0x070, 0x074, 0x078, 0x07C, 0x0B0, 0x0B4, 0x0B8, 0x0BC, 0x0C0, 0x0C4}
+MAPPED |= {CSR_BUCKET_BUDGET, 0x070, 0x074, 0x078, 0x07C, 0x0B0, 0x0B4, 0x0B8, 0x0BC, 0x0C0, 0x0C4}
 MAPPED |= {CSR_ALLOC_FREE + 4 * i for i in range(NUM_ALLOCATOR)}
 MAPPED |= {CSR_PROFILE + 4 * i for i in range(NUM_PROFILE)}
 
@@ -470,6 +470,86 @@ async def test_csr_pulses_counters_and_irq(dut):
     await ClockCycles(dut.clk, 2)
     assert not dut.irq.value
     env.check()
+
+
+# Log that a pop removes from, as csr_fabric_errlog_pop_sel names it
+POP_SHOWN, POP_UNCORR, POP_CORR, POP_NONE = 0, 1, 2, 3
+
+
+def errlog_word(mem, addr, uncorr, repeat=1, syndrome=0x21, source=0):
+    """An error log entry laid out as the Error log table of the specification gives it."""
+    return mem | addr << 6 | syndrome << 30 | uncorr << 46 | source << 47 | repeat << 49
+
+
+async def _record_pops(dut, pops):
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.csr_fabric_errlog_pop.value):
+            pops.append(int(dut.csr_fabric_errlog_pop_sel.value))
+
+
+@cocotb.test()
+async def test_csr_errlog_snapshot(dut):
+    """A read of ERRLOG_ENTRY0 keeps the entry's upper half and its log until a pop or a
+    clear. The bench stands in for the two logs and shows their head as the fabric does."""
+    env = Env(dut, 13)
+    await env.start()
+    pops, clears = [], []
+    cocotb.start_soon(_record_pops(dut, pops))
+    cocotb.start_soon(_count_pulses(dut, dut.csr_fabric_errlog_clear, clears))
+
+    async def show(entry, status):
+        await FallingEdge(dut.clk)
+        dut.fabric_csr_errlog_entry.value = entry
+        dut.fabric_csr_errlog_status.value = status
+
+    async def entry(offset):
+        value, resp = await env.read(offset)
+        assert resp == AxiResp.OKAY
+        return value
+
+    corrected = errlog_word(3, 0x55, 0)
+    uncorrectable = errlog_word(9, 0x7, 1, syndrome=0x103, source=2)
+    # An uncorrectable error logged between the two reads neither tears the entry read
+    await show(corrected, 0x100)
+    assert await entry(CSR_ERRLOG_ENTRY0) == corrected & mask(32)
+    await show(uncorrectable, 0x101)
+    assert await entry(CSR_ERRLOG_ENTRY1) == corrected >> 32, "ERRLOG_ENTRY1 torn"
+    assert await entry(CSR_ERRLOG_ENTRY1) == corrected >> 32
+    # nor is it popped unread
+    assert await env.write(CSR_ERRLOG_POP, 1) == AxiResp.OKAY
+    assert pops == [POP_CORR], pops
+    await show(uncorrectable, 0x001)
+    # Without a snapshot ERRLOG_ENTRY1 shows the head
+    assert await entry(CSR_ERRLOG_ENTRY1) == uncorrectable >> 32
+    # A repeat merged after the read is not shown
+    assert await entry(CSR_ERRLOG_ENTRY0) == uncorrectable & mask(32)
+    await show(errlog_word(9, 0x7, 1, repeat=4, syndrome=0x103, source=2), 0x001)
+    assert await entry(CSR_ERRLOG_ENTRY1) == uncorrectable >> 32
+    # A pop needs the strobe of byte 0 and keeps the snapshot without it
+    assert await env.write(CSR_ERRLOG_POP, 0x0100, strb=0x2) == AxiResp.OKAY
+    await ClockCycles(dut.clk, 3)
+    assert pops == [POP_CORR], "ERRLOG_POP acted without wstrb[0]"
+    assert await entry(CSR_ERRLOG_ENTRY1) == uncorrectable >> 32
+    assert await env.write(CSR_ERRLOG_POP, 0) == AxiResp.OKAY
+    assert pops == [POP_CORR, POP_UNCORR], pops
+    await show(0, 0)
+    # A snapshot of empty logs reads 0 and pops nothing
+    assert await entry(CSR_ERRLOG_ENTRY0) == 0
+    later = errlog_word(12, 0x300, 0, syndrome=0x44, source=1)
+    await show(later, 0x100)
+    assert await entry(CSR_ERRLOG_ENTRY1) == 0
+    assert await env.write(CSR_ERRLOG_POP, 1) == AxiResp.OKAY
+    assert pops[-1] == POP_NONE, pops
+    # ERRLOG_CLEAR ends the snapshot
+    assert await entry(CSR_ERRLOG_ENTRY0) == later & mask(32)
+    assert await env.write(CSR_CONTROL, 1) == AxiResp.OKAY
+    assert len(clears) == 1
+    after_clear = errlog_word(20, 0x1, 1, syndrome=0x3)
+    await show(after_clear, 0x001)
+    assert await entry(CSR_ERRLOG_ENTRY1) == after_clear >> 32
+    assert await env.write(CSR_ERRLOG_POP, 1) == AxiResp.OKAY
+    assert pops == [POP_CORR, POP_UNCORR, POP_NONE, POP_SHOWN], pops
 
 
 COUNTER_OF = {CSR_KEYS_LO: "keys", CSR_RESULTS_LO: "results", CSR_BUBBLES: "bubbles",
