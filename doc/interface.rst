@@ -596,10 +596,11 @@ stream taken together.
 
 A single command has a bounded service time. With keys offered at full rate and the completion port
 ready, a ROUTE_ADD of a host route takes at most 64 x B + 48 x M + 400 clocks, where B is the larger
-of ``BUCKET_BUDGET`` and 2 and M is ``MOVE_LIMIT``. That is 4,880 clocks at the reset values, and
-at the largest values (255 and 15) it is 17,440 clocks, the longest any command can take. Every
-other command takes at most 3,000 clocks. A scrub access that waits when the command starts adds at
-most 64 clocks, and each long-prefix repair access performed during the command adds at most 8.
+of ``BUCKET_BUDGET`` and 2 and M is ``MOVE_LIMIT``, as the command uses them. That is 4,880
+clocks at the reset values, and at the largest values (255 and 15) it is 17,440 clocks, the
+longest any command can take. Every other command takes at most 3,000 clocks. A scrub access that
+waits when the command starts adds at most 64 clocks, and each long-prefix repair access performed
+during the command adds at most 8.
 The bounds are derived from one forced bubble in eight, 4 slot reads per bucket and one read and
 one write per move, and no test measures them yet.
 
@@ -635,6 +636,7 @@ The other places where requests meet are given with their units:
 - A CSR write against a read of the same register, an interrupt event against a W1C write of its
   bit, error log events against ERRLOG_POP and ERRLOG_CLEAR, and an ERRLOG_ENTRY0 read against a
   pop (see Registers and Error log).
+- A write of MOVE_LIMIT or BUCKET_BUDGET against a running or waiting command (see Registers).
 - A scrub access against changes of the scrub registers (see Scrubber and error injection).
 - Reset against everything in flight, and the first accesses after reset (see Reset and
   initialization).
@@ -861,12 +863,13 @@ Registers
      - MOVE_LIMIT
      - RW
      - 8
-     - [3:0] cuckoo move limit of a host-table insert
+     - [3:0] cuckoo move limit of a host-table insert, taken when the command starts
    * - 0x01C
      - BUCKET_BUDGET
      - RW
      - 64
-     - [7:0] bucket reads allowed to one host-table insert, its own two buckets included
+     - [7:0] bucket reads allowed to one host-table insert, its own two buckets included, taken
+       when the command starts
    * - 0x020
      - IRQ_STATUS
      - W1C
@@ -1048,6 +1051,13 @@ the written value, and an earlier read returns the old value. ERRLOG_POP and ERR
 cycle later, at the end of the cycle in which ``s_csr_axil_bvalid`` rises. A write and its side
 effects are therefore complete when its B response is handed over.
 
+MOVE_LIMIT and BUCKET_BUDGET read back a write at once, but a command uses the values that stood
+when it started for the whole command. A command starts in the cycle at whose end
+``STATUS.CMD_BUSY`` becomes set, so a STATUS read whose AR handshake falls in that cycle is the
+first to see the bit set. A write that takes effect before that cycle applies to the command. A
+write that takes effect in that cycle or while the command executes applies from the next command
+on, even when that command was accepted before the write.
+
 An access to an unmapped offset returns SLVERR. A write to a read-only register is ignored and
 returns OKAY, and a read of ERRLOG_POP returns 0 with OKAY and removes nothing. Byte strobes are
 honoured. Only the bytes whose strobe is set are written, so a write to IRQ_STATUS, CONTROL or
@@ -1209,7 +1219,8 @@ child bucket of a lower slot of the same node. The first node of depth 1 or more
 with an invalid slot ends the search, and its lowest invalid slot is the free slot. Before each
 node after node 1 is read, the search completes TABLE_FULL if BUCKET_BUDGET buckets have already
 been read (the route's own two buckets count) or every node made has been read. A TABLE_FULL
-search writes nothing.
+search writes nothing. The search uses the MOVE_LIMIT and BUCKET_BUDGET values that stood when
+the command started (see Registers), so a write during an insert does not change its outcome.
 
 When the search ends at a node of depth d, the insert makes exactly d moves and then one commit
 write. The first move takes the route in the parent's slot that made the node, reads it again

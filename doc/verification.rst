@@ -425,8 +425,9 @@ model. A bench marked full is built with the full-size tables. The model tests n
      - full, unit
      - The host interface: CSRs from the first cycle after reset, pulses, counters and ``irq``,
        malformed commands, table and memory commands, commit points, completion backpressure and
-       retire waits, random mixes, reset in traffic, index limits, and the error log snapshot and
-       ERRLOG_POP strobe (four of the thirteen cases at the small size)
+       retire waits, random mixes, reset in traffic, index limits, the error log snapshot and
+       ERRLOG_POP strobe, and MOVE_LIMIT and BUCKET_BUDGET held through a command (four of the
+       fourteen cases at the small size)
    * - ``dv/unit/hostlp/test_hostlp.py::test_hostlp_small``
      - unit
      - Host and long-prefix lookups against the model, maintenance reads and updates, long-prefix

@@ -108,6 +108,8 @@ module uaru_csr_block
   logic [     CsrDataW-1:0] byte_mask;
   logic [              3:0] move_limit_q;
   logic [              7:0] bucket_budget_q;
+  logic [              3:0] move_limit_command_q;
+  logic [              7:0] bucket_budget_command_q;
   logic                     scrub_enable_q;
   logic [             15:0] scrub_interval_q;
   logic [             15:0] scrub_timer_q;
@@ -273,8 +275,20 @@ module uaru_csr_block
     assign csr_intake_profile[index] = profile_t'(profile_q[index]);
   end
 
-  assign csr_route_move_limit = move_limit_q;
-  assign csr_route_bucket_budget = bucket_budget_q;
+  // The route engine gets the limits as they stood when the running command
+  // started, so a write during a command applies from the next one on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_limit_command_q    <= MoveLimitDefault;
+      bucket_budget_command_q <= BucketBudgetDefault;
+    end else if (!seq_csr_busy) begin
+      move_limit_command_q    <= move_limit_q;
+      bucket_budget_command_q <= bucket_budget_q;
+    end
+  end
+
+  assign csr_route_move_limit = move_limit_command_q;
+  assign csr_route_bucket_budget = bucket_budget_command_q;
   assign csr_scrub_enable = scrub_enable_q;
   assign csr_scrub_interval = scrub_interval_q;
   assign csr_scrub_timer = scrub_timer_q;

@@ -37,6 +37,11 @@ module uaru_csr_block_sva
     input logic                       irq,
     input logic        [         3:0] irq_status_q,
     input logic        [         3:0] irq_enable_q,
+    input logic                       seq_csr_busy,
+    input logic        [         3:0] move_limit_q,
+    input logic        [         7:0] bucket_budget_q,
+    input logic        [         3:0] csr_route_move_limit,
+    input logic        [         7:0] csr_route_bucket_budget,
     input logic                       csr_fabric_errlog_pop,
     input logic                       csr_fabric_errlog_clear,
     input logic        [        63:0] fabric_csr_errlog_entry,
@@ -142,6 +147,20 @@ module uaru_csr_block_sva
   assert property (@(posedge clk) disable iff (!rst_n) !keys_lo_read |=> $stable(keys_hi_q));
   assert property (@(posedge clk) disable iff (!rst_n) !results_lo_read |=> $stable(results_hi_q));
 
+  // HOST TABLE LIMITS
+  // The route engine sees a copy that only moves while no command executes.
+  assert property (@(posedge clk) disable iff (!rst_n) seq_csr_busy |=> $stable(
+      csr_route_move_limit
+  ) && $stable(
+      csr_route_bucket_budget
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !seq_csr_busy |=> csr_route_move_limit == $past(
+      move_limit_q
+  ) && csr_route_bucket_budget == $past(
+      bucket_budget_q
+  ));
+
   // ERROR LOG SNAPSHOT
   // The snapshot holds the upper half of the entry that ERRLOG_ENTRY0 returned
   // and its log until a pop or clear.
@@ -216,6 +235,11 @@ bind uaru_csr_block uaru_csr_block_sva u_csr_block_sva (
     .irq                     (irq),
     .irq_status_q            (irq_status_q),
     .irq_enable_q            (irq_enable_q),
+    .seq_csr_busy            (seq_csr_busy),
+    .move_limit_q            (move_limit_q),
+    .bucket_budget_q         (bucket_budget_q),
+    .csr_route_move_limit    (csr_route_move_limit),
+    .csr_route_bucket_budget (csr_route_bucket_budget),
     .csr_fabric_errlog_pop   (csr_fabric_errlog_pop),
     .csr_fabric_errlog_clear (csr_fabric_errlog_clear),
     .fabric_csr_errlog_entry (fabric_csr_errlog_entry),

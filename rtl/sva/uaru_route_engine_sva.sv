@@ -34,6 +34,7 @@ module uaru_route_engine_sva
     input logic       [              3:0] host_outstanding,
     input logic       [              3:0] lp_outstanding,
     input logic       [  BucketBudgetW:0] host_bucket_reads,
+    input logic       [   MoveLimitW-1:0] csr_route_move_limit,
     input logic       [BucketBudgetW-1:0] csr_route_bucket_budget,
     input logic       [             31:0] lp_used_entries,
     input logic       [             31:0] route_csr_lp_routes
@@ -133,7 +134,13 @@ module uaru_route_engine_sva
     host_dispatch_done |-> host_outstanding == '0 && !host_fabric_req_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
     lp_dispatch_done |-> lp_outstanding == '0 && !lp_fabric_req_valid);
-  // The budget is taken as steady while a command runs
+  // The register file holds both limits steady while a command runs
+  assert property (@(posedge clk) disable iff (!rst_n) host_dispatch_busy |=> !host_dispatch_busy ||
+    $stable(
+      csr_route_move_limit
+  ) && $stable(
+      csr_route_bucket_budget
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
     host_dispatch_busy |-> host_bucket_reads <= (BucketBudgetW + 1)'(csr_route_bucket_budget) ||
       host_bucket_reads <= (BucketBudgetW + 1)'(2));
@@ -175,6 +182,7 @@ bind uaru_route_engine uaru_route_engine_sva u_route_engine_sva (
     .host_outstanding          (u_host.outstanding_q),
     .lp_outstanding            (u_lp.outstanding_q),
     .host_bucket_reads         (u_host.reads_q),
+    .csr_route_move_limit      (csr_route_move_limit),
     .csr_route_bucket_budget   (csr_route_bucket_budget),
     .lp_used_entries           (32'($countones(u_lp.used_q))),
     .route_csr_lp_routes       (route_csr_lp_routes)

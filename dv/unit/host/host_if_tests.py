@@ -552,6 +552,52 @@ async def test_csr_errlog_snapshot(dut):
     assert pops == [POP_CORR, POP_UNCORR, POP_NONE, POP_SHOWN], pops
 
 
+@cocotb.test()
+async def test_csr_limits_held_during_command(dut):
+    """The route engine gets MOVE_LIMIT and BUCKET_BUDGET as they stood when the command
+    started. A write during a command reads back at once and applies from the next command,
+    also when that command was accepted before the write."""
+    env = Env(dut, 14)
+    env.route.plan = [(ST_OK, 40, True), (ST_OK, 1, True)]
+    await env.start()
+    samples = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            samples.append((int(dut.host_intake_pending.value),
+                            int(dut.csr_route_move_limit.value),
+                            int(dut.csr_route_bucket_budget.value)))
+
+    assert await env.write(CSR_MOVE_LIMIT, 5) == AxiResp.OKAY
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.csr_route_move_limit.value) == 5
+    cocotb.start_soon(watch())
+    await env.send(OP_ROUTE_ADD, 0x200, route_payload(32, 0, 1, 0, 3, 0x0A000001))
+    await env.send(OP_ROUTE_ADD, 0x201, route_payload(32, 0, 1, 0, 4, 0x0A000002))
+    while not int(dut.host_intake_pending.value):
+        await RisingEdge(dut.clk)
+    assert await env.write(CSR_MOVE_LIMIT, 2) == AxiResp.OKAY
+    assert await env.write(CSR_BUCKET_BUDGET, 9) == AxiResp.OKAY
+    assert (await env.read(CSR_MOVE_LIMIT))[0] == 2
+    assert (await env.read(CSR_BUCKET_BUDGET))[0] == 9
+    assert int(dut.host_intake_pending.value) and not env.monitor.completions, \
+        "the first command ended before the writes"
+    await env.wait_completions(2)
+    await ClockCycles(dut.clk, 2)
+    runs, current = [], None
+    for busy, move_limit, budget in samples:
+        if busy:
+            if current is None:
+                current = set()
+                runs.append(current)
+            current.add((move_limit, budget))
+        else:
+            current = None
+    assert runs == [{(5, 64)}, {(2, 9)}], runs
+    env.check()
+
+
 COUNTER_OF = {CSR_KEYS_LO: "keys", CSR_RESULTS_LO: "results", CSR_BUBBLES: "bubbles",
               CSR_COMMANDS: "commands", CSR_COMPLETIONS: "completions"}
 

@@ -51,6 +51,6 @@ def test_host_if(small):
         extra_env=env,
     )
     num_tests, num_failed = get_results(results)
-    expected = len(SMALL_TESTS) if small else 13
+    expected = len(SMALL_TESTS) if small else 14
     assert num_tests == expected, f"{num_tests} cocotb tests ran, {expected} expected"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
