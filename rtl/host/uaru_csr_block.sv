@@ -340,8 +340,8 @@ module uaru_csr_block
     else if (errlog_entry0_read) errlog_high_q <= fabric_csr_errlog_entry[63:32];
   end
 
-  // A read of ERRLOG_ENTRY0 in the cycle of the pop has returned the entry
-  // shown now, so the pop takes that one and not an older snapshot.
+  // An ERRLOG_ENTRY0 read that samples the log in the cycle of the pop returns
+  // the entry shown now, so the pop takes that entry and not an older snapshot.
   assign csr_fabric_errlog_pop_sel = errlog_entry0_read ? ERRLOG_SHOWN : errlog_view_q;
 
   // INTERRUPT
