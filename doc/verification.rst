@@ -226,7 +226,8 @@ Tests
      - Use case 5 on the trie, result, next-hop and ECMP memories: single-bit injects corrected, logged
        once and scrubbed; double-bit injects giving LOOKUP_ERROR and aborting route commands; injects
        during a route-change burst; the scrubber at line rate (DR-07), with the timer, and a reset in
-       mid-scrub and mid-inject
+       mid-scrub and mid-inject; an uncorrectable error logged between the reads of ERRLOG_ENTRY0
+       and ERRLOG_ENTRY1, which neither tears the entry read nor is popped in its place
    * - ``test_top_unit_faults::test_unit_fault[...]``
      - small
      - Use case 5 on the host table, the long-prefix table (DR-14), the ACL node and lane banks and the
@@ -574,7 +575,7 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist, one worker per core by default (``make test
-JOBS=3`` for fewer). It collects 212 tests: the model tests, the scoreboard tests, the unit tests and
+JOBS=3`` for fewer). It collects 213 tests: the model tests, the scoreboard tests, the unit tests and
 every top-level test except those marked ``long`` and the netlist test in ``dv/gate``. The one
 ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host table fill at
 full size, which simulates several million clocks and runs outside CI with ``make hostfill``. The

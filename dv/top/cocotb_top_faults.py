@@ -9,6 +9,7 @@ from review_support import (
     AimedKeys,
     Traffic,
     check_counters,
+    errlog_entry,
     errlog_head,
     find_trie_node,
     ipv4,
@@ -21,7 +22,10 @@ from uaru_model.consts import (
     CSR_CONTROL,
     CSR_ECC_CORRECTED,
     CSR_ECC_UNCORRECTABLE,
+    CSR_ERRLOG_ENTRY0,
+    CSR_ERRLOG_ENTRY1,
     CSR_ERRLOG_POP,
+    CSR_ERRLOG_STATUS,
     CSR_SCRUB_CONTROL,
     CSR_SCRUB_INTERVAL,
     CSR_SCRUB_PASSES,
@@ -383,6 +387,42 @@ async def faults_inject_double(dut):
     await env.clocks(400)
     await traffic.stop()
     await check_counters(env)
+    env.finish()
+
+
+# ERROR LOG SNAPSHOT
+@cocotb.test()
+async def faults_errlog_snapshot(dut):
+    """With one corrected entry logged, software reads ERRLOG_ENTRY0, an uncorrectable error is
+    then logged, and software reads ERRLOG_ENTRY1 and pops. Both halves belong to the corrected
+    entry, and the pop removes it and leaves the uncorrectable entry, which software never read."""
+    env = UaruEnv(dut, seed=611)
+    await env.start()
+    corrected_addr, uncorrectable_addr = 5, 9
+    clean = await read_word(env, MEM_NEXT_HOP, corrected_addr, tag=0xA00)
+    await inject(env, MEM_NEXT_HOP, corrected_addr, [3], tag=0xA01)
+    await read_word(env, MEM_NEXT_HOP, corrected_addr, tag=0xA02)
+    assert await env.csr_read(CSR_ERRLOG_STATUS) == 0x100
+    low = await env.csr_read(CSR_ERRLOG_ENTRY0)
+
+    await inject(env, MEM_NEXT_HOP, uncorrectable_addr, [1, 17], tag=0xA03)
+    await read_word(env, MEM_NEXT_HOP, uncorrectable_addr, tag=0xA04)
+    assert await env.csr_read(CSR_ERRLOG_STATUS) == 0x101
+    entry = errlog_entry(low, await env.csr_read(CSR_ERRLOG_ENTRY1))
+    data, check = flipped(clean, [3])
+    assert (entry["mem"], entry["addr"], entry["uncorrectable"], entry["source"], entry["repeat"]) == \
+        (MEM_NEXT_HOP, corrected_addr, 0, SOURCE_COMMAND, 1), f"torn entry {entry}"
+    assert entry["syndrome"] == spec_syndrome(data, check, clean.width)
+
+    assert await env.csr_write(CSR_ERRLOG_POP, 1) == 0
+    status, head = await errlog_head(env)
+    assert status == 0x001, f"ERRLOG_STATUS {status:#x} after the pop"
+    assert (head["mem"], head["addr"], head["uncorrectable"], head["repeat"]) == \
+        (MEM_NEXT_HOP, uncorrectable_addr, 1, 1), f"head {head}"
+    assert await env.csr_write(CSR_ERRLOG_POP, 1) == 0
+    assert await env.csr_read(CSR_ERRLOG_STATUS) == 0
+    await inject(env, MEM_NEXT_HOP, corrected_addr, [3], tag=0xA05)
+    await inject(env, MEM_NEXT_HOP, uncorrectable_addr, [1, 17], tag=0xA06)
     env.finish()
 
 

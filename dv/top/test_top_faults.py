@@ -10,6 +10,7 @@ FAULT_CASES = [
     "faults_inject_burst",
     "faults_reset_mid_scrub",
     "faults_reset_mid_inject",
+    "faults_errlog_snapshot",
 ]
 
 
