@@ -596,10 +596,11 @@ stream taken together.
 
 A single command has a bounded service time. With keys offered at full rate and the completion port
 ready, a ROUTE_ADD of a host route takes at most 64 x B + 48 x M + 400 clocks, where B is the larger
-of ``BUCKET_BUDGET`` and 2 and M is ``MOVE_LIMIT``. That is 4,880 clocks at the reset values, and
-at the largest values (255 and 15) it is 17,440 clocks, the longest any command can take. Every
-other command takes at most 3,000 clocks. A scrub access that waits when the command starts adds at
-most 64 clocks, and each long-prefix repair access performed during the command adds at most 8.
+of ``BUCKET_BUDGET`` and 2 and M is ``MOVE_LIMIT``, as the command uses them. That is 4,880
+clocks at the reset values, and at the largest values (255 and 15) it is 17,440 clocks, the
+longest any command can take. Every other command takes at most 3,000 clocks. A scrub access that
+waits when the command starts adds at most 64 clocks, and each long-prefix repair access performed
+during the command adds at most 8.
 The bounds are derived from one forced bubble in eight, 4 slot reads per bucket and one read and
 one write per move, and no test measures them yet.
 
@@ -633,7 +634,9 @@ The other places where requests meet are given with their units:
 - Commands against a running command and a stalled completion port (see the start of this
   section).
 - A CSR write against a read of the same register, an interrupt event against a W1C write of its
-  bit, and error log events against ERRLOG_POP and ERRLOG_CLEAR (see Registers and Error log).
+  bit, error log events against ERRLOG_POP and ERRLOG_CLEAR, and an ERRLOG_ENTRY0 read against a
+  pop (see Registers and Error log).
+- A write of MOVE_LIMIT or BUCKET_BUDGET against a running or waiting command (see Registers).
 - A scrub access against changes of the scrub registers (see Scrubber and error injection).
 - Reset against everything in flight, and the first accesses after reset (see Reset and
   initialization).
@@ -860,12 +863,13 @@ Registers
      - MOVE_LIMIT
      - RW
      - 8
-     - [3:0] cuckoo move limit of a host-table insert
+     - [3:0] cuckoo move limit of a host-table insert, taken when the command starts
    * - 0x01C
      - BUCKET_BUDGET
      - RW
      - 64
-     - [7:0] bucket reads allowed to one host-table insert, its own two buckets included
+     - [7:0] bucket reads allowed to one host-table insert, its own two buckets included, taken
+       when the command starts
    * - 0x020
      - IRQ_STATUS
      - W1C
@@ -921,17 +925,18 @@ Registers
      - ERRLOG_ENTRY0
      - RO
      - 0
-     - Head entry bits 31:0
+     - Bits 31:0 of the entry shown. A read takes a snapshot of the entry (see Error log).
    * - 0x068
      - ERRLOG_ENTRY1
      - RO
      - 0
-     - Head entry bits 63:32
+     - Bits 63:32 of the snapshot entry, or of the entry shown while no snapshot is held
    * - 0x06C
      - ERRLOG_POP
      - WO
      -
-     - Any write removes the head entry
+     - A write with ``wstrb[0]`` set removes the snapshot entry, or the entry shown while no
+       snapshot is held
    * - 0x070
      - SCRUB_CONTROL
      - RW
@@ -1046,11 +1051,18 @@ the written value, and an earlier read returns the old value. ERRLOG_POP and ERR
 cycle later, at the end of the cycle in which ``s_csr_axil_bvalid`` rises. A write and its side
 effects are therefore complete when its B response is handed over.
 
+MOVE_LIMIT and BUCKET_BUDGET read back a write at once, but a command uses the values that stood
+when it started for the whole command. A command starts in the cycle at whose end
+``STATUS.CMD_BUSY`` becomes set, so a STATUS read whose AR handshake falls in that cycle is the
+first to see the bit set. A write that takes effect before that cycle applies to the command. A
+write that takes effect in that cycle or while the command executes applies from the next command
+on, even when that command was accepted before the write.
+
 An access to an unmapped offset returns SLVERR. A write to a read-only register is ignored and
 returns OKAY, and a read of ERRLOG_POP returns 0 with OKAY and removes nothing. Byte strobes are
-honoured. Only the bytes whose strobe is set are written, so a write to IRQ_STATUS or CONTROL with
-``wstrb[0]`` clear changes nothing. A write to ERRLOG_POP removes the head entry whatever its
-data and strobes.
+honoured. Only the bytes whose strobe is set are written, so a write to IRQ_STATUS, CONTROL or
+ERRLOG_POP with ``wstrb[0]`` clear changes nothing. A write to ERRLOG_POP with ``wstrb[0]`` set
+pops whatever its data.
 
 .. list-table:: PROFILE fields
    :header-rows: 1
@@ -1089,11 +1101,33 @@ There are two logs of 16 entries, one for uncorrectable and one for corrected er
 stream of corrected errors never hides an uncorrectable one. A new entry has a repeat count of 1.
 An error with the same memory and address as the newest entry of its log only increments that
 entry's repeat count. An error that finds its log full is counted and sets the log's overflow flag.
-The head entry shown in ERRLOG_ENTRY0 and ERRLOG_ENTRY1 is the uncorrectable log's head if it holds
-any entry, else the corrected log's, and both registers read 0 while both logs are empty.
-ERRLOG_POP removes the head entry shown when the pop acts, and a pop with both logs empty changes
-nothing. A repeat
-that merges into the head entry changes only its repeat count, which is in ERRLOG_ENTRY1.
+
+The entry shown is the uncorrectable log's head if that log holds any entry, else the corrected
+log's head, and it is 0 while both logs are empty. ERRLOG_ENTRY0 returns bits 31:0 of the entry
+shown. A repeat that merges into an entry changes only its repeat count, which is in bits 63:49.
+
+Software reads an entry with ERRLOG_ENTRY0, then ERRLOG_ENTRY1, and then writes ERRLOG_POP. Each
+read of ERRLOG_ENTRY0 takes a snapshot of bits 63:32 of the entry it returns and of the log that
+holds it, or notes that both logs were empty. While the snapshot is held:
+
+- ERRLOG_ENTRY1 returns the snapshot's bits 63:32, also after an uncorrectable error has become
+  the entry shown, so the two halves always belong to one entry.
+- ERRLOG_POP removes the head of the snapshot's log, which is the entry that ERRLOG_ENTRY0
+  returned, and leaves the other log unchanged. An entry logged after the read is therefore never
+  popped unread.
+- A snapshot taken while both logs were empty gives 0 in ERRLOG_ENTRY1, and a pop removes nothing.
+
+A pop or a clear ends the snapshot when it acts, and the next read of ERRLOG_ENTRY0 takes a new
+one. Without a snapshot (after reset, a pop or a clear), ERRLOG_ENTRY1 returns bits 63:32 of the
+entry shown and ERRLOG_POP removes the entry shown when the pop acts. A pop with both logs empty
+changes nothing. The read timing of Registers orders a read against a pop or clear. A read of
+ERRLOG_ENTRY0 whose AR handshake falls before the cycle in which the pop or clear acts takes its
+snapshot first, and the pop or clear then ends it (a pop removes the entry that the read
+returned). A read whose handshake falls in that cycle or later sees the logs after it.
+
+The snapshot keeps the repeat count that its ERRLOG_ENTRY0 read saw. Repeats that merge into the
+entry after that read are counted in ECC_CORRECTED or ECC_UNCORRECTABLE and set their IRQ_STATUS
+bit, but they are not shown, and the pop removes them with the entry.
 
 Each log takes at most one error per cycle. When several errors of one type reach the log in one
 cycle, all are counted and one is logged or merged. The others are not logged, and they set the
@@ -1185,7 +1219,8 @@ child bucket of a lower slot of the same node. The first node of depth 1 or more
 with an invalid slot ends the search, and its lowest invalid slot is the free slot. Before each
 node after node 1 is read, the search completes TABLE_FULL if BUCKET_BUDGET buckets have already
 been read (the route's own two buckets count) or every node made has been read. A TABLE_FULL
-search writes nothing.
+search writes nothing. The search uses the MOVE_LIMIT and BUCKET_BUDGET values that stood when
+the command started (see Registers), so a write during an insert does not change its outcome.
 
 When the search ends at a node of depth d, the insert makes exactly d moves and then one commit
 write. The first move takes the route in the parent's slot that made the node, reads it again

@@ -229,7 +229,9 @@ Tests
        once and scrubbed; double-bit injects giving LOOKUP_ERROR and aborting route commands; injects
        into next-hop words during a route-change burst; injects into the node and root words that
        route commands commit to, back to back with those commands (DR-12); the scrubber at line
-       rate (DR-07), with the timer, and a reset in mid-scrub and mid-inject
+       rate (DR-07), with the timer, and a reset in mid-scrub and mid-inject; an uncorrectable error
+       logged between the reads of ERRLOG_ENTRY0 and ERRLOG_ENTRY1, which neither tears the entry
+       read nor is popped in its place
    * - ``test_top_unit_faults::test_unit_fault[...]``
      - small
      - Use case 5 on the host table, the long-prefix table (DR-14), the ACL node and lane banks and the
@@ -445,8 +447,9 @@ model. A bench marked full is built with the full-size tables. The model tests n
      - The host table fill at full size, marked ``long`` and run by ``make hostfill`` only
    * - ``dv/unit/fabric/test_fabric.py::test_fabric[...]``
      - unit
-     - Nine cases on the maintenance arbiter (ordering, upstream after downstream, sequence wrap,
-       reset in mid-traffic, and the queue-busy output), the init engine and the error logs
+     - Ten cases on the maintenance arbiter (ordering, upstream after downstream, sequence wrap,
+       reset in mid-traffic, and the queue-busy output), the init engine and the error logs, pops
+       that name a log included
    * - ``dv/unit/front/test_front.py::test_intake_and_output``
      - full
      - The key intake and result output: ready after init, full rate and flow hash, 7 keys in 8
@@ -459,8 +462,9 @@ model. A bench marked full is built with the full-size tables. The model tests n
      - full, unit
      - The host interface: CSRs from the first cycle after reset, pulses, counters and ``irq``,
        malformed commands, table and memory commands, commit points, completion backpressure and
-       retire waits, random mixes, reset in traffic and index limits (four of the twelve cases at
-       the small size)
+       retire waits, random mixes, reset in traffic, index limits, the error log snapshot and
+       ERRLOG_POP strobe, and MOVE_LIMIT and BUCKET_BUDGET held through a command (four of the
+       fourteen cases at the small size)
    * - ``dv/unit/hostlp/test_hostlp.py::test_hostlp_small``
      - unit
      - Host and long-prefix lookups against the model, maintenance reads and updates, long-prefix

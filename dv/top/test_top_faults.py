@@ -11,6 +11,7 @@ FAULT_CASES = [
     "faults_inject_commit_words",
     "faults_reset_mid_scrub",
     "faults_reset_mid_inject",
+    "faults_errlog_snapshot",
 ]
 
 
