@@ -18,6 +18,7 @@ from review_support import (
 )
 from uaru_model import ecmp_group, ecmp_member, mem_inject, nh_write, route_add, route_del, route_mod, secded
 from uaru_model.consts import (
+    ALL_UNITS,
     CSR_BUBBLES,
     CSR_CONTROL,
     CSR_ECC_CORRECTED,
@@ -42,6 +43,7 @@ from uaru_model.consts import (
     MEM_ROUTE_RESULT,
     MEM_TRIE_ROOT,
     NUM_BUILT_MEMS,
+    NUM_MEMS,
     RES_LOOKUP_ERROR,
     ST_ECC_ERROR,
     ST_NOT_FOUND,
@@ -142,11 +144,11 @@ async def scrub_on(env, interval=1, timer=0):
 def walk_index(size, position):
     """Place of a SCRUB_POSITION value in the walk over the built memories."""
     mem, addr = position >> 24, position & 0xFFFFFF
-    return sum(mem_depth(size, earlier) for earlier in range(mem)) + addr
+    return sum(mem_depth(size, earlier, ALL_UNITS) for earlier in range(mem)) + addr
 
 
 def walk_words(size):
-    return sum(mem_depth(size, mem) for mem in range(NUM_BUILT_MEMS))
+    return sum(mem_depth(size, mem, ALL_UNITS) for mem in range(NUM_MEMS))
 
 
 async def wait_passes(env, passes, limit):
