@@ -8,7 +8,9 @@ shows. DR-01 to DR-12 are the findings of the design review of the plan, and a s
 fixed plan added DR-13 to DR-17. DR-18 to DR-20 came from reviews of the RTL, and DR-21 to DR-24
 from building the host table, the ACL and the scrubber. CR-01 to CR-08 came from a code review of
 the feature-complete block, of which CR-01 and CR-02 restate DR-19 and DR-20, CR-09 from
-closing the long-prefix repair rule, and CR-10 and CR-11 from the synthesized netlist. This note keeps the result.
+closing the long-prefix repair rule, CR-10 and CR-11 from the synthesized netlist, and CR-12 and
+CR-13 from a review of the interface specification for places where requests meet. This note keeps
+the result.
 The fixes are those of the specification (the interface specification and the architecture note),
 and the last column names the test that covers each one, or says plainly that there is none.
 
@@ -383,6 +385,26 @@ Findings
      - ``make gate`` on the 61f348a netlist (synthesis note), ``test_top_random_init`` (eight random
        initial states), and the completion checker's assertion that a cleared retirement flag
        belongs to a written entry. The source of the 9395878 unknown stays open.
+   * - CR-12
+     - The corrected log holds entry X and the uncorrectable log is empty. Software reads
+       ERRLOG_ENTRY0 and gets the low half of X. An uncorrectable error Y is logged, and the shown
+       head switches to Y, so ERRLOG_ENTRY1 returns half of Y (a torn entry) and ERRLOG_POP then
+       removes Y, which software never read.
+     - Data corruption (error log)
+     - A read of ERRLOG_ENTRY0 takes a snapshot of the upper half and of the log it came from.
+       ERRLOG_ENTRY1 returns the snapshot and ERRLOG_POP removes the head of that log until a pop or
+       a clear ends it. ERRLOG_POP needs ``wstrb[0]``, as byte strobes are honoured elsewhere.
+     - ``faults[faults_errlog_snapshot]``, ``test_csr_errlog_snapshot`` (``dv/unit/host``),
+       ``error_log_pop_select`` (``dv/unit/fabric``), and the error log and CSR checkers.
+   * - CR-13
+     - A host insert has built its search two levels deep when software lowers MOVE_LIMIT from 8 to 1.
+       The engine read both limits at every step, so the insert could still finish with two moves or
+       end TABLE_FULL, depending on timing that the host cannot see.
+     - Requirement missed (specified outcome)
+     - The route engine gets copies of MOVE_LIMIT and BUCKET_BUDGET that change only while
+       ``STATUS.CMD_BUSY`` is clear, so a write takes effect from the next command on.
+     - ``test_csr_limits_held_during_command`` (``dv/unit/host``) and the route engine checker's
+       assertion that both limits are stable while a command runs.
 
 Results
 -------
