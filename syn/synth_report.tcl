@@ -160,8 +160,8 @@ close $out
 # PORT GROUPS
 # The worst path of each port group of uaru_top, one line per group, in three
 # parts: inputs to registers and macros, registers and macros to outputs, and
-# inputs to outputs. Internal endpoints are clocked by clk and the ports by
-# clk_io, so the clocks tell the parts apart. The depth counts every cell
+# inputs to outputs. The ports are timed against clk too, so a path whose far
+# end is a port of the wrong kind is skipped. The depth counts every cell
 # between the launch and the capture point, buffers and inverters included.
 # A port in no group fails the script, and so does a group with inputs but no
 # timed path from them or with outputs but no timed path to them.
@@ -209,17 +209,23 @@ proc path_levels { pins launch } {
   return [array size cells]
 }
 
-proc path_text { from to } {
+# A path of the in-reg part must not end at a port, and one of the reg-out part
+# must not start at one.
+proc path_text { from to title } {
   set ends [find_timing_paths -from $from -to $to -path_delay max -corner WC \
-    -group_path_count 1 -endpoint_path_count 1]
-  if { [llength $ends] == 0 } {
-    return ""
+    -group_path_count 100 -endpoint_path_count 1]
+  foreach path_end $ends {
+    set pins [[$path_end path] pins]
+    set end_is_port [[$path_end pin] is_top_level_port]
+    set start_is_port [[lindex $pins end] is_top_level_port]
+    if { ($title eq "in-reg" && $end_is_port) || ($title eq "reg-out" && $start_is_port) } {
+      continue
+    }
+    set launch [path_launch $pins]
+    return [format "%s ps %s to %s, depth %d" [sta::format_time [$path_end slack] 1] \
+      $launch [get_full_name [$path_end pin]] [path_levels $pins $launch]]
   }
-  set path_end [lindex $ends 0]
-  set pins [[$path_end path] pins]
-  set launch [path_launch $pins]
-  return [format "%s ps %s to %s, depth %d" [sta::format_time [$path_end slack] 1] \
-    $launch [get_full_name [$path_end pin]] [path_levels $pins $launch]]
+  return ""
 }
 
 set port_errors {}
@@ -270,7 +276,7 @@ if { $::env(DESIGN_NAME) ne "uaru_top" } {
       "in-out" $inputs $outputs 0] {
       set text ""
       if { [llength $from] > 0 && [llength $to] > 0 } {
-        set text [path_text $from $to]
+        set text [path_text $from $to $title]
       }
       if { $text eq "" } {
         if { $needed } {
