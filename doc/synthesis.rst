@@ -48,11 +48,19 @@ Flow setup
 Constraints
 -----------
 
-There is one clock, ``clk``, at 2,500 ps (400 MHz). The ports are timed against a virtual clock of the
-same period with a source latency of 100 ps, which stands for the clock tree of the neighbour that
-launches and captures them. Without it a port path would see our own tree at one end only, and every
-input that feeds a macro directly would need about 100 ps of hold buffering that the real neighbour
-does not need. The latency is a source latency because the flow propagates all clocks.
+There is one clock, ``clk``, at 2,500 ps (400 MHz). The port delays are given relative to the clock
+arrival at one register of the block being built, the first clock pin by name, with
+``-reference_pin``. The neighbour that launches and captures a port hangs off the same clock tree, and
+the top-level tree balances the leaves of all units, so its flops see about the insertion delay of
+our own leaves. Before the clock tree is built the clocks are ideal and the reference adds nothing.
+After it is built the reference follows the tree at each corner, and a port path sees the same
+latency at both ends apart from the skew between the reference and the other leaves.
+
+Until the host interface layout described below, the ports were timed against a virtual clock with a
+fixed source latency of 100 ps. The trees of the unit layouts reach 440 ps to 530 ps at WC, so every
+flop fed from an input port failed hold by up to about 400 ps, and hold repair ran into the
+resizer's buffer limit (the first attempts of ``uaru_nexthop`` and ``uaru_host_if``). The budgets in
+the table did not change.
 
 .. list-table::
    :header-rows: 1
@@ -278,9 +286,11 @@ no path to either port.
 Port groups of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The report script was run on the small netlist of commit 61f348a, which is before the port changes
-of the CSR block, the completion stream, the command parser and the key intake. Its port-group lines
-give the worst path of each group at WC before placement:
+The report script was run on the small netlist of commit 80ff6c4, which has the port changes of the
+CSR block, the completion stream, the command parser's length check and the key intake, but not the
+command capture change below. It ran with the SDC of commit 5963d1d (port delays from the reference
+register), so the ports see no clock latency before placement. Its port-group lines give the worst
+path of each group at WC before placement:
 
 .. list-table::
    :header-rows: 1
@@ -289,34 +299,42 @@ give the worst path of each group at WC before placement:
      - Inputs to registers
      - Registers to outputs
    * - Key
-     - +769.2 ps, ``s_key_axis_tvalid`` through the key counter, 20 cells
-     - +1,841.5 ps, the ready register, 4 cells
+     - +1,771.4 ps, ``s_key_axis_tvalid`` into the credit count, 5 cells
+     - +1,870.2 ps, the ready register, 1 cell
    * - Result
-     - +262.5 ps, ``m_result_axis_tready`` through the CSR result counter, 27 cells
-     - +1,819.3 ps, the ``tvalid`` register, 4 cells
+     - +1,550.6 ps, ``m_result_axis_tready`` into the head registers of the result FIFO, 9 cells
+     - +1,738.4 ps, the ``tvalid`` register, 3 cells
    * - Command
-     - +1,522.3 ps, ``s_cmd_axis_tvalid`` into the parser's command register, 9 cells
-     - +1,955.5 ps, 2 cells
+     - +1,616.2 ps, ``s_cmd_axis_tvalid`` into the parser's command register, 9 cells
+     - +1,855.5 ps, the ``tready`` logic, 2 cells
    * - Completion
-     - +1,578.7 ps, ``m_cpl_axis_tready`` into the reservation count, 7 cells
-     - +1,495.5 ps, the read pointer through the beat multiplexer to ``tdata``, 12 cells
+     - +1,690.4 ps, ``m_cpl_axis_tready`` into the reservation count, 6 cells
+     - +1,833.0 ps, the ``tvalid`` register, 1 cell
    * - CSR
-     - +1,288.1 ps, ``s_csr_axil_araddr`` through the read multiplexer, 13 cells
-     - +1,936.6 ps, 2 cells
+     - +1,779.9 ps, ``s_csr_axil_wvalid`` into the write data register, 5 cells
+     - +1,816.4 ps, the ``arready`` logic, 2 cells
    * - Interrupt
      -
-     - +1,981.9 ps, the ``irq`` register, 1 cell
+     - +1,881.9 ps, the ``irq`` register, 1 cell
 
-No group has a path from an input straight to an output. The result, key, completion and CSR rows
-are the paths that the RTL changes of this round remove: the result pulse register and the held
-read address in the CSR block, the completion output register, and the key intake changes above.
-The command parser's length check now reads the held header, so the opcode decode is off the
-``tdata`` path. The key intake alone at full size (commit f5b4475, the flow's ``synth`` step with
+No group has a path from an input straight to an output. On the netlist of commit 61f348a, before the
+port changes, the result group was at +262.5 ps with 27 cells (the CSR result counter), the key group
+at 20 cells, the CSR read address at 13 cells and the completion data at 12 cells (with the former
+SDC, whose 100 ps of port latency those figures include). None of these paths remains.
+
+Two groups still pass 9 cells, most of them fanout buffers. ``s_cmd_axis_tvalid`` enabled about 636
+command flops of the parser. The parser now loads its beat slot in every cycle in which the port is
+ready, whatever ``tvalid`` is, so ``tvalid`` reaches only its few control flops (commit 459c29a, not
+yet in a synthesized netlist). ``m_result_axis_tready`` still passes the pop, the load choice, fanout
+buffers and the enable multiplexers of the result FIFO's head registers. A skid register on the
+result port would confine it to one register. That is not done, and the path is listed in the
+README.
+
+The key intake alone at full size (commit f5b4475, the flow's ``synth`` step with
 ``UARU_UNIT=uaru_key_intake`` and the report script) has 15,423 cells and a worst setup slack of
-+1,329.2 ps at WC before placement. The whole block has not been synthesized on this RTL, so the
-port-group lines of the full-size block are still to come.
++1,329.2 ps at WC before placement.
 
-The same small netlist shows one more path that this round removes. ``uaru_route_host`` kept
+The small netlist of commit 61f348a showed one more path, since removed. ``uaru_route_host`` kept
 ``found_way_q`` and ``found_slot_q`` in its reset block without a reset value, so synthesis made the
 synchronized reset a data input of their enables, and the unbuffered reset net of 21,155 loads gave
 -122,840.4 ps before placement. Both flops now have a reset value.

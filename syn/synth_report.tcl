@@ -210,14 +210,19 @@ proc path_levels { pins launch } {
 }
 
 # A path of the in-reg part must not end at a port, and one of the reg-out part
-# must not start at one.
+# must start at a register clock pin, not at an input or the clock port.
 proc path_text { from to title } {
   set ends [find_timing_paths -from $from -to $to -path_delay max -corner WC \
     -group_path_count 100 -endpoint_path_count 1]
   foreach path_end $ends {
     set pins [[$path_end path] pins]
     set end_is_port [[$path_end pin] is_top_level_port]
-    set start_is_port [[lindex $pins end] is_top_level_port]
+    set start_is_port 1
+    foreach pin $pins {
+      if { ![$pin is_top_level_port] && [get_property $pin is_register_clock] } {
+        set start_is_port 0
+      }
+    }
     if { ($title eq "in-reg" && $end_is_port) || ($title eq "reg-out" && $start_is_port) } {
       continue
     }
