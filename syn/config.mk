@@ -1,11 +1,13 @@
 # BUILD SELECTION
 # UARU_SIZE is full or small (the UARU_SIZE_SMALL tables). UARU_UNIT names the
-# module built, uaru_top or one unit of it for a layout unit by unit.
+# build: uaru_top, a module of it for a layout unit by unit, or module.variant
+# for a module built with the parameters of one of its instances.
 UARU_SIZE ?= full
 UARU_UNIT ?= uaru_top
+UARU_MODULE = $(firstword $(subst ., ,$(UARU_UNIT)))
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(UARU_UNIT)
+export DESIGN_NAME = $(UARU_MODULE)
 export DESIGN_NICKNAME = uaru
 
 # REPOSITORY AND BUILD FOLDERS
@@ -26,6 +28,48 @@ export SDC_FILE = $(UARU_ROOT)/syn/constraint.sdc
 
 ifeq ($(UARU_SIZE),small)
 export VERILOG_DEFINES = -D UARU_SIZE_SMALL
+endif
+
+# PARAMETERS OF THE LAYOUT UNITS
+# The units too large to lay out whole at the small build are laid out as their
+# sub-modules.
+# Where the instances of a module differ in parameters, its variant takes those
+# of the largest instance, which stands for the others.
+ifeq ($(UARU_UNIT),uaru_trie_level.l2)
+export VERILOG_TOP_PARAMS = Level 2
+else ifeq ($(UARU_UNIT),uaru_ecc_ram.trie_root)
+export VERILOG_TOP_PARAMS = MemId uaru_pkg::MEM_TRIE_L1 Depth uaru_pkg::TrieRootDepth \
+  DataW uaru_pkg::TrieRootW
+else ifeq ($(UARU_UNIT),uaru_ecc_ram.trie_l4)
+export VERILOG_TOP_PARAMS = MemId uaru_pkg::MEM_TRIE_L4 Depth uaru_pkg::TrieL4Depth \
+  DataW uaru_pkg::TrieNodeW
+else ifeq ($(UARU_UNIT),uaru_ecc_ram.route_result)
+export VERILOG_TOP_PARAMS = MemId uaru_pkg::MEM_ROUTE_RESULT Depth uaru_pkg::ResultDepth \
+  DataW uaru_pkg::ResultWordW
+else ifeq ($(UARU_UNIT),uaru_ecc_ram.lp_golden)
+export VERILOG_TOP_PARAMS = MemId uaru_pkg::MEM_LP_GOLDEN Depth uaru_pkg::LongPrefixEntries \
+  DataW uaru_pkg::LongPrefixW
+else ifeq ($(UARU_UNIT),uaru_acl_walk_level.l8)
+export VERILOG_TOP_PARAMS = Level 8
+else ifeq ($(UARU_UNIT),uaru_ecc_ram.acl_root)
+export VERILOG_TOP_PARAMS = MemId uaru_pkg::MEM_ACL_ROOT Depth uaru_pkg::AclRootDepth \
+  DataW uaru_pkg::AclRootW
+else ifeq ($(UARU_UNIT),uaru_ecc_ram.acl_node)
+export VERILOG_TOP_PARAMS = MemId uaru_pkg::MEM_ACL_L7 Depth uaru_pkg::AclNodeDepth \
+  DataW uaru_pkg::AclNodeW
+else ifeq ($(UARU_UNIT),uaru_ecc_ram.acl_lane)
+export VERILOG_TOP_PARAMS = MemId uaru_pkg::MEM_ACL_LANE5 Depth uaru_pkg::AclRows \
+  DataW uaru_pkg::AclLaneWordW
+else ifeq ($(UARU_UNIT),uaru_buddy_alloc.l4)
+export VERILOG_TOP_PARAMS = Depth uaru_pkg::TrieL4Depth
+else ifeq ($(UARU_UNIT),uaru_counter_bank.rule)
+export VERILOG_TOP_PARAMS = MemId uaru_pkg::MEM_RULE_COUNTER Depth uaru_pkg::RuleCounterDepth \
+  HalfW uaru_pkg::CounterW/2
+else ifeq ($(UARU_UNIT),uaru_counter_bank.next_hop)
+export VERILOG_TOP_PARAMS = MemId uaru_pkg::MEM_NH_COUNTER Depth uaru_pkg::NhCounterDepth \
+  HalfW uaru_pkg::CounterW/2
+else ifneq ($(UARU_UNIT),$(UARU_MODULE))
+$(error UARU_UNIT $(UARU_UNIT) names no variant of this configuration)
 endif
 
 # SYNTHESIS
@@ -58,12 +102,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # on its edge (about ten per micron), so their cores are sized for the pins.
 ifeq ($(UARU_UNIT),uaru_nexthop)
 export CORE_UTILIZATION ?= 27
-else ifeq ($(UARU_UNIT),uaru_key_intake)
+else ifneq ($(filter $(UARU_UNIT),uaru_key_intake uaru_route_dispatch),)
 export CORE_UTILIZATION ?= 20
-else ifeq ($(UARU_UNIT),uaru_host_if)
+else ifneq ($(filter $(UARU_UNIT),uaru_host_if uaru_route_walk uaru_long_prefix_repair),)
 export CORE_UTILIZATION ?= 12
-else ifeq ($(UARU_UNIT),uaru_fabric)
+else ifeq ($(UARU_UNIT),uaru_route_control)
 export CORE_UTILIZATION ?= 10
+else ifeq ($(UARU_UNIT),uaru_maint_arbiter)
+export CORE_UTILIZATION ?= 8
 else ifeq ($(UARU_UNIT),uaru_counter_exec)
 export CORE_UTILIZATION ?= 5
 else
