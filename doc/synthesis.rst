@@ -588,11 +588,99 @@ buffering.
      - 3,991
 
 The host interface and the key intake now pass the flow's memory check, because the intake profiles
-cross between them as a packed array. Six units are above 40,000 cells at the small build. They
-must be split further or laid out at a reduced size before a layout of them is meaningful on this
-machine, and neither has been done. The route lookup unit would be split into the trie levels, the
-host table and the long-prefix table, and ``uaru_stats`` and ``uaru_fabric`` are only a few percent
-above the limit.
+cross between them as a packed array. Six units are above 40,000 cells at the small build, and
+they are laid out as their sub-modules instead (next section).
+
+Layout units of the large units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``uaru_fabric``, ``uaru_acl_walk``, ``uaru_route_engine``, ``uaru_acl_leaf``,
+``uaru_route_lookup`` and ``uaru_stats`` are laid out as their sub-modules, which replace them in
+``PNR_UNITS``. A unit named ``module.variant`` is the module built with the parameters of one of its
+instances (``VERILOG_TOP_PARAMS`` in ``syn/config.mk``, given as package names so that they follow
+the build size). Where the instances of a module differ only in their parameters, the largest one
+stands for the others. The counts below are standard cells after the flow's ``synth`` step at the
+small build on commit 80ff6c4, one run per piece. A piece built alone keeps logic that a flat build of
+its parent shares between instances, so the pieces add up to more than the parent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parent
+     - Layout unit
+     - Stands for
+     - Cells
+     - Macros
+   * - ``uaru_route_lookup``
+     - ``uaru_trie_root``, ``uaru_trie_level.l2``
+     - level-1 logic; the ten trie levels (level 2 is the largest)
+     - 4,660; 5,663
+     - none
+   * -
+     - ``uaru_ecc_ram.trie_root``, ``uaru_ecc_ram.trie_l4``
+     - the root bank; the ten node banks (level 4 has two tiles, the others one)
+     - 7,333; 7,143
+     - 2 fakeram7_256x256 each
+   * -
+     - ``uaru_ecc_ram.route_result``, ``uaru_route_result``
+     - the result bank and its logic
+     - 3,325; 3,381
+     - 6 fakeram7_256x32; none
+   * -
+     - ``uaru_host_table``
+     - the host table with its eight slot banks
+     - 41,778
+     - 48 fakeram7_64x28
+   * -
+     - ``uaru_ecc_ram.lp_golden``, ``uaru_long_prefix_array``, ``uaru_long_prefix_select``,
+       ``uaru_long_prefix_repair``
+     - the long-prefix golden copy (flops), compare array, select tree and repair
+     - 20,370; 46,071; 1,828; 1,702
+     - none
+   * - ``uaru_acl_walk``
+     - ``uaru_acl_walk_level.l8``, ``uaru_ecc_ram.acl_root``, ``uaru_ecc_ram.acl_node``
+     - the nine cut levels (levels 2 to 8 are the same logic); the root bank; the eight node banks
+     - 9,592; 3,366; 2,877
+     - none; 2 fakeram7_128x64; 3 fakeram7_256x32
+   * - ``uaru_acl_leaf``
+     - ``uaru_ecc_ram.acl_lane``, ``uaru_acl_leaf_lane``, ``uaru_acl_leaf_select``
+     - the eight lane banks; the eight lane compares; the priority select
+     - 11,905; 3,126; 6,438
+     - 9 fakeram7_128x64; none; none
+   * - ``uaru_route_engine``
+     - ``uaru_buddy_alloc.l4``, ``uaru_reclaim_queue``, ``uaru_route_control``, ``uaru_route_walk``,
+       ``uaru_route_copy``, ``uaru_route_host``, ``uaru_route_lp``, ``uaru_route_dispatch``
+     - the eleven allocators (the level-4 one of 512 words is the largest) and the engine's parts
+     - 6,468; 14,298; 22,272; 12,367; 11,859; 6,228; 3,753; 2,527
+     - 2 fakeregfile_128x64 in ``uaru_route_host``
+   * - ``uaru_stats``
+     - ``uaru_counter_bank.next_hop``, ``uaru_counter_bank.rule``
+     - the two counter banks
+     - 21,882; 20,936
+     - 24 and 6 fakeregfile_128x64
+   * - ``uaru_fabric``
+     - ``uaru_maint_arbiter``, ``uaru_error_log``, ``uaru_init_engine``
+     - the fabric's three parts
+     - 19,943; 23,265; 251
+     - none
+
+The pieces leave out the logic of their parents outside any sub-module: about 10,500 cells of the
+route lookup unit (head copy, root slot delay, the OR of the memory returns and the long-prefix match
+delay), 8,006 of the leaf matcher, 5,158 of the walker, about 3,750 of the route engine and 664 of the
+statistics unit. No module holds that logic, so it has no layout of its own.
+
+Three limits of this split:
+
+- ``uaru_long_prefix_array`` (46,071 cells) and ``uaru_host_table`` (41,778) stay above 40,000
+  cells. The array's entry count is tied to the package, and its only sub-modules are the 16 SECDED
+  decoders, so it cannot be split or reduced without an RTL change. One host slot bank alone has
+  4,706 cells and 6 macros if the whole table cannot be routed.
+- A bank and the logic that reads it are separate layout units in the trie levels, the ACL levels and
+  the leaf lanes. The corrected read word crosses from the bank's read register into the level's
+  logic in one cycle, and each side is checked only against the 500 ps port budget, so both sides
+  can pass while the whole path does not fit in the period. The whole-block synthesis times that
+  path before placement.
+- None of these pieces has been laid out yet.
 
 The layouts below ran with the steps of ``make pnr`` for one unit (``finish`` and then the check).
 The first six ran two at a time with ``NUM_CORES=2`` on a shared machine at a load average of 25 to
@@ -776,9 +864,9 @@ These units were not laid out to the end:
 - ``uaru_stats``, stopped by us in global routing at the deadline of the run. It is above 40,000
   cells and was laid out as it is.
 - ``uaru_host_if``, not started for lack of time. Its synthesis now passes the memory check.
-- ``uaru_fabric``, ``uaru_acl_walk``, ``uaru_route_engine``, ``uaru_acl_leaf`` and
-  ``uaru_route_lookup``, not started because they are above 40,000 cells and have been neither
-  split nor reduced.
+- ``uaru_fabric``, ``uaru_acl_walk``, ``uaru_route_engine``, ``uaru_acl_leaf``,
+  ``uaru_route_lookup`` and ``uaru_stats`` as the pieces of the previous section, none of which has
+  been laid out.
 - The check step (``syn/pnr_check.tcl``) for ``uaru_nexthop`` and ``uaru_stats``, because neither
   run wrote a final database, parasitics or DRC report for it to read.
 
