@@ -148,10 +148,20 @@ have not been through it. Yosys took 2 h 24 min of wall time and 7.0 GB on the s
 start of the same run was stopped by the kernel's out-of-memory killer at 54 minutes, while other
 builds filled the machine.
 
-A second ``make synth``, on the RTL of commit 6151359 (the CSR result pulse register, the held read
-address and the completion output register, but before the key intake and route engine changes),
-was stopped by hand after 3 h 5 min, while ABC was still mapping, because the round ended. It
-shared the machine with a small-build synthesis and the test runs. No figure came from it.
+Three later runs of ``make synth`` gave no figure:
+
+- On the RTL of commit 6151359 (the CSR result pulse register, the held read address and the
+  completion output register, but before the key intake and route engine changes), stopped by hand
+  after 3 h 5 min while ABC was still mapping, beside a small-build synthesis and the test runs.
+- On the RTL of commit 80ff6c4, which has every port change except the command capture, killed by
+  the kernel's out-of-memory killer after 2 h 12 min in ABC (7.1 GB), when two gate-level Icarus
+  compiles of 5.5 GB each and a report run started beside it.
+- On the RTL of commit 5963d1d, stopped by hand after 1 h in Yosys's generic passes, because it
+  could not finish and be reported before the end of the working day.
+
+A whole-block run needs about 7 GB for Yosys and 1.7 GB for ABC and two to two and a half hours, and
+it must not share the machine with slang (13 GB for the full design) or with an Icarus compile of
+the small netlist (5.5 GB).
 
 .. list-table::
    :header-rows: 1
