@@ -2,6 +2,8 @@
 
 The netlist comes from the layout flow (make gate, which make pnr calls), so this test is not
 part of make test. UARU_NETLIST names the netlist file. A missing netlist fails the test.
+UARU_GATE_WAVES=START:END[:FILE], in ns, dumps every net of the netlist in that window into an FST
+file, build/gate/uaru_top.fst unless FILE is given.
 """
 
 import os
@@ -28,11 +30,38 @@ def cell_models():
     return models + [folder / "empty.v"]
 
 
+# The dump module is a second root of the build, and the runner's waves flag makes vvp write FST
+def dump_module():
+    window = os.environ.get("UARU_GATE_WAVES")
+    if not window:
+        return None
+    start, end, *name = window.split(":", 2)
+    path = Path(name[0]).resolve() if name else BUILD / "uaru_top.fst"
+    module = BUILD / "uaru_gate_dump.v"
+    BUILD.mkdir(parents=True, exist_ok=True)
+    module.write_text(
+        "module uaru_gate_dump;\n"
+        "  initial begin\n"
+        f"    #({float(start)});\n"
+        f'    $dumpfile("{path}");\n'
+        "    $dumpvars(1, uaru_top);\n"
+        f"    #({float(end) - float(start)});\n"
+        "    $dumpoff;\n"
+        "    $dumpflush;\n"
+        "  end\n"
+        "endmodule\n"
+    )
+    return module
+
+
 def test_gate_small():
     netlist = Path(os.environ.get("UARU_NETLIST", DEFAULT_NETLIST)).resolve()
     if not netlist.is_file():
         pytest.fail(f"netlist {netlist} is missing, run the small synthesis first")
     sources = [netlist] + cell_models() + sorted((REPO / "dv" / "models").glob("*.sv"))
+    dump = dump_module()
+    if dump:
+        sources.append(dump)
 
     # The runner passes sys.path on to the simulator as PYTHONPATH
     for folder in (HERE, REPO / "dv" / "top", REPO / "dv" / "model"):
@@ -43,6 +72,7 @@ def test_gate_small():
     runner.build(
         sources=sources,
         hdl_toplevel="uaru_top",
+        build_args=["-s", "uaru_gate_dump"] if dump else [],
         build_dir=BUILD,
         timescale=("1ns", "1ps"),
         always=True,
@@ -57,6 +87,7 @@ def test_gate_small():
             hdl_toplevel="uaru_top",
             hdl_toplevel_lang="verilog",
             seed=SEED,
+            waves=dump is not None,
             extra_env={"UARU_SIZE": "small"},
             build_dir=BUILD,
             test_dir=BUILD,
