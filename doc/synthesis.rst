@@ -1007,57 +1007,96 @@ The RTL now drives it as ``m_cpl_axis_tvalid && head_last``, and the bound check
 assignment planted in a copy, ``dv/unit/host`` (small build) fails on that assertion in three of its
 four tests.
 
-The small netlist of the current RTL passes the check: every control output is known in all 200
+The small netlist of commit 80ff6c4 passes the check: every control output is known in all 200
 cycles after reset. The check was run with the last lines of ``make pnr`` (``iverilog -g2012`` and
-``vvp``) and took 267 s of wall time, most of it in the Icarus compile. The unit layouts that
-``make pnr`` runs first were not run here.
-
-The netlist came from the flow's ``synth`` step with ``UARU_SIZE=small``. It has 696,741 standard
-cells and 202 macros (75 fakeram7_128x64, 48 fakeram7_64x28, 32 fakeregfile_128x64, 30
-fakeram7_256x32, 13 fakeram7_256x256, 2 fakeram7_2048x39 and 2 fakeregfile_64x64), with a chip area of
-190,843 um2 in the flow's report. It is almost three times the 240,731 cells of the small build in
-the Size table, which was synthesized from an earlier state of the RTL (see Earlier runs). Yosys
-took 1 h 3 min of wall time on the shared machine. A first run was stopped by the kernel's
-out-of-memory killer after 53 minutes (4 GB for Yosys while other builds filled the 24 GB).
+``vvp``), and the Icarus compile took 3 min 12 s and about 5.5 GB. The unit layouts that ``make pnr``
+runs first were not run here. The netlist has 702,307 standard cells and 202 macros (75
+fakeram7_128x64, 48 fakeram7_64x28, 32 fakeregfile_128x64, 30 fakeram7_256x32, 13 fakeram7_256x256,
+2 fakeram7_2048x39 and 2 fakeregfile_64x64), 194,639 um2 in all. It is almost three times the
+240,731 cells of the small build in the Size table, which was synthesized from an earlier state of
+the RTL (see Earlier runs). The check passed on the netlist of commit 9395878 as well.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gate`` passes on the small netlist of commit 61f348a. The netlist came from the flow's
-``synth`` step with ``UARU_SIZE=small`` (702,496 standard cells and 202
-macros; Yosys took 2 h 25 min of wall time and 4.2 GB on the loaded machine), and the test ran with the cocotb module of that commit. Init
-took 2,057 cycles, the 22 commands 883 cycles and the 300 keys 560 cycles, 3,528 cycles in all, the
-same counts as the RTL in Verilator. Every result and completion matched the model, 101 keys left at
-the exact latency of 56 and 199 were stalled by the result port, the key and command counters
-matched, and no control output was unknown in any cycle after reset. The Icarus compile took about
-8 minutes and the simulation about 35 minutes of wall time on the loaded machine.
+``make gate`` passes on the small netlist of commit 80ff6c4, the RTL with the port changes of the CSR
+block, the completion stream, the command parser's length check and the key intake, and with the
+route engine's control resets. The netlist came from the flow's ``synth`` step with
+``UARU_SIZE=small`` (702,307 standard cells and 202 macros, 100,266 um2 of cells; Yosys took
+2 h 9 min of wall time and 4.2 GB), and the test ran with the cocotb module of that commit. Init took
+2,066 cycles, the 22 commands 876 cycles and the 300 keys (182 IPv4, 118 IPv6) 560 cycles. Every
+result (280 forwarded, 20 with no route) and completion matched the model, 101 keys left at the exact
+latency of 56 and 199 were stalled by the result port, the key and command counters matched, and no
+control output was unknown in any cycle after reset. The run took 55 minutes of wall time, compile
+included, and 7.8 GB at its peak, most of it in the Icarus compile. It passed on the netlist of commit
+61f348a too. The command capture, error log and insert limit changes that came after 80ff6c4 have not
+been through a small synthesis.
 
-The first run of the test, on the netlist of commit 9395878, failed: at 6,027.5 ns, 344 cycles after
-init and during the first route commands, the AXI4-Stream monitor of cocotbext-axi read X on a
-``tvalid``. That X does not appear on the netlist of commit 61f348a, and its source has not been
-traced. The 9395878 netlist was not kept, and synthesizing it again takes more than an hour, which
-this round did not have. Between the two commits the RTL took the range checks on pointers (trie,
-next hop, ACL), the long-prefix repair marks and the packed profile ports. None of them was made to
-remove an unknown.
+The netlist of commit 9395878 failed the same test: ``m_cpl_axis_tvalid`` read X at the 6,025.0 ns
+edge, 344 cycles after init and during the first route commands, and ``s_cmd_axis_tready`` with it.
+We synthesized that commit again with the same flow, which gave a netlist of the same size (696,741
+cells), reproduced the failure at the same time with the test module of the commit that first
+recorded it, and dumped every net from 0 ns to the failure (``UARU_GATE_WAVES``). A walk back from
+the port through the drivers of each unknown net, cycle by cycle, found one entry point:
 
-We looked for the X in four-state simulations that are faster than the gate netlist. Yosys turned
-the small build into a generic netlist (``read_slang``, ``proc``, ``memory``, ``dffunmap`` so that
-every flop enable becomes a multiplexer in front of the flop), written as Verilog and run in Icarus
-with the macro models and the same cocotb module. A second variant mapped every multiplexer to
-AND-OR form, so that an unknown select gives an unknown output even when both data inputs agree, as
-the cells do. Both variants passed the test on the RTL of commits 9395878 and 61f348a, and the
-pessimistic variant also on the RTL after the port-path changes. On that last RTL a trace of every
-port in every cycle matched the Verilator run exactly, apart from data bits while their valid is
-low. The gate netlist itself differs from these models in the cell models and in what ABC does to
-the logic, so these runs do not show where the X of the 9395878 netlist came from.
+.. list-table::
+   :header-rows: 1
 
-The test now also runs on the RTL from eight random initial states (``test_top_random_init``), and
-an audit of every flop without reset and every array found three control hazards, which are fixed:
-the retirement flags of ``uaru_cpl_stream`` were updated every cycle from the unreset wait sequence
-of entries never pushed, ``uaru_route_host`` held ``found_way_q`` and ``found_slot_q`` in its reset
-block without a reset value, so reset became a data input of their enables (a 21,155-load path of
--122.8 ns in the small netlist before placement), and several flops that steer the route engine's
-state machines had no reset. The small netlist has not been synthesized again with these fixes.
+   * - Edge (ns)
+     - Net or instance
+     - Event
+   * - 5,917.5
+     - ``u_route_lookup.g_level[3].u_ram.u_sram`` address register bit 7 (unreset, inside the SRAM
+       wrapper)
+     - Loads X the first time
+   * - 5,920.0
+     - Level-3 tile, ``fakeram7_256x256``
+     - A write with an unknown address, which the macro model drops
+   * - 6,007.5
+     - The same address register bit
+     - Loads X again
+   * - 6,010.0
+     - Level-3 tile
+     - A read with an unknown address returns an unknown word
+   * - 6,012.5 to 6,022.5
+     - Level-3 read response, then ``u_route_engine.u_walk.walk_control_error``, the route control
+       state, its done valid, and the completion queue count ``used_q`` of ``uaru_cpl_stream``
+     - Each loads X one cycle after the one before
+   * - 6,025.0
+     - ``m_cpl_axis_tvalid``
+     - X at the port
+
+The address register is fed by the wrapper's address multiplexer. In that cycle a maintenance
+bubble occupies level 2 with its select known, and the multiplexer picks the update path's address,
+which is 0x7F. The other input, the lookup path's child address, is built from 92 datapath flops
+that nothing has loaded yet: the lookup read word and syndrome registers of level 2 (no key has been
+looked up yet) and 13 bits of the level's walk register, which the bubble carried from the key
+intake's unreset payload registers. ABC shared logic between the bubble select and the child address
+adder, so that the unknown lookup bits reach one AOI21 cell on two inputs whose values are always
+opposite in the hardware. A four-state simulation of any gate netlist gives X there.
+
+The hardware is not affected. Yosys ``sat`` on the 689 cells of the unknown region of the address
+bit's input cone, with the 92 flops left free, proves the bit is 0 for every value of them at both
+loads, so the write lands in word 127 and the read returns it. The same region, cut out as a cell
+netlist and run in Icarus with the ASAP7 models, gives X from unknown inputs and 0 for each of 2,000
+random assignments of 0 and 1. Every one of the 2,061 unknown nets traced from the port passes
+through that address bit's load at 6,007.5 ns, no other reset flop went unknown before it apart from
+the completion retirement flags (below), and no other macro access had an unknown enable or address.
+The 169 ASAP7 RVT combinational cell models we compared with their Liberty functions under 0, 1 and X
+inputs (192,603 input combinations) gave the function of the Liberty file in each. So the cause is
+the four-state evaluation of logic that reconverges after ABC, not a wrong cell or macro model and
+not the RTL.
+
+The retirement flags of ``uaru_cpl_stream`` (unreset in that commit, reset to 1 since) were X
+from 25 ns until each entry's first push. A three-valued check of the 11 cells in front of
+``m_cpl_axis_tvalid`` shows that they never reached it.
+
+The same multiplexer is still in ``uaru_ecc_ram``, and during a bubble its lookup input is still
+built from flops that no key has loaded, so a later netlist can show the same false unknown wherever
+ABC shares logic across it. The netlists of commits 61f348a and 80ff6c4 do not. Resetting the lookup
+read registers of the banks and the intake's payload registers, or loading them during init, would
+remove that source, and it has not been done. The test runs on the RTL from eight random initial
+states in Verilator (``test_top_random_init``), where the same commands and keys pass.
 
 RTL changes made
 ~~~~~~~~~~~~~~~~
