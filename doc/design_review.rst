@@ -373,18 +373,20 @@ Findings
        interface checker, and the port-group lines of ``make synth`` (synthesis note).
    * - CR-11
      - The small netlist of commit 9395878 failed the gate-level test in Icarus: 344 cycles after init,
-       during the first route commands, an AXI4-Stream ``tvalid`` read X. Verilator's two-state
+       during the first route commands, ``m_cpl_axis_tvalid`` read X. Verilator's two-state
        simulation cannot show such an unknown.
-     - Unknown
-     - Not traced to its source. The netlist of commit 61f348a passes the same test, and four-state
-       simulations of Yosys generic netlists of both commits, with every multiplexer in the
-       pessimistic form of the cells, pass as well. An audit of every flop without reset and every
-       array fixed three control hazards: the completion retirement flags read unwritten wait
-       sequences, the host engine held its found way and slot in reset without a reset value, and
-       several flops that steer the route engine's state machines had no reset.
-     - ``make gate`` on the 61f348a netlist (synthesis note), ``test_top_random_init`` (eight random
-       initial states), and the completion checker's assertion that a cleared retirement flag
-       belongs to a written entry. The source of the 9395878 unknown stays open.
+     - Simulation only
+     - Traced to an SRAM wrapper's address register of trie level 3, whose input is the bubble's
+       known update address in the hardware but X in the four-state netlist, because ABC shared
+       logic with the lookup path's child address, built from lookup registers that no key had loaded
+       yet. A SAT proof over the 689 cells of that cone shows the input is 0 for every value of the
+       unloaded flops, and no cell or macro model was at fault (synthesis note, Gate-level test). An
+       earlier audit of every flop without reset fixed three control hazards on the way. The same
+       false unknown can come back in a later netlist, which is listed in the README.
+     - ``make gate`` and the reset check on the 80ff6c4 netlist, the 9395878 netlist synthesized
+       again and traced with ``UARU_GATE_WAVES``, ``test_top_random_init`` (eight random initial
+       states), and the completion checker's assertion that a cleared retirement flag belongs to a
+       written entry.
    * - CR-12
      - The corrected log holds entry X and the uncorrectable log is empty. Software reads
        ERRLOG_ENTRY0 and gets the low half of X. An uncorrectable error Y is logged, and the shown
