@@ -611,7 +611,7 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist, one worker per core by default (``make test
-JOBS=3`` for fewer). It collects 213 tests: the model tests, the scoreboard tests, the unit tests and
+JOBS=3`` for fewer). It collects 227 tests: the model tests, the scoreboard tests, the unit tests and
 every top-level test except those marked ``long`` and the netlist test in ``dv/gate``. The one
 ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host table fill at
 full size, which simulates several million clocks and runs outside CI with ``make hostfill``. The
