@@ -109,10 +109,10 @@ All figures below come from the runs of this release unless the row says otherwi
 | Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), no TABLE_FULL, 489 cuckoo moves, 98.0 clocks per insert on average, worst 263 | `make hostfill` (`test_fill_64k`) |
 | Host insert time at 50 % load, full size, last 1,024 inserts to 49,152 routes | use case 2 averages at most 1,600 clocks per update | 99.5 clocks average, worst 167, one move | `make hostfill` (`test_near_full`) |
 | Host insert time at 90 % load, full size, last 1,024 inserts to 88,474 routes | use case 2 averages at most 1,600 clocks per update | 336.7 clocks average, worst 2,407 (49 bucket reads), 691 moves, no TABLE_FULL | `make hostfill` (`test_near_full`) |
-| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +2.0 ps at WC, 1,392,602 cells and 3,337 macros (RTL of commit 9395878, before the pointer range checks) | `make synth` |
+| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +2.0 ps at WC, 1,392,602 cells and 3,337 macros (RTL of commit 9395878, before the pointer range checks and the port changes); three later runs gave no figure (see Known issues) | `make synth` |
 | Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +696.8 ps or more except the host interface (+2.0 ps, the path above); every memory's macro inputs +1,232.5 ps or more | `make synth` |
-| Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles | `make pnr` (last step before `make gate`) |
-| One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit 61f348a (702,496 cells): 300 keys and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; the netlist of commit 9395878 failed with an unknown `tvalid` (see Known issues) | `make gate` |
+| Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit 80ff6c4 (702,307 cells) | `make pnr` (last step before `make gate`) |
+| One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit 80ff6c4 (702,307 cells): 300 keys of both families and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; also passed on the netlist of 61f348a. The unknown `tvalid` of the 9395878 netlist was traced to a false unknown of four-state simulation (see Known issues) | `make gate` |
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd`, `uaru_mem_inject` and `uaru_key_intake` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); `uaru_nexthop` failed both attempts (hold repair at the buffer limit with the core at 20 %, then killed out of memory in detailed routing at 27 %); `uaru_stats` (41,119 cells, above the 40,000-cell mark, laid out as it is) stopped in global routing at the deadline, with hold met after the clock tree; the other six units not started (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,094 of 1,099) and 98.3 % branch (1,447 of 1,472) over 120 simulations of the 211 tests; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more | `make coverage` (in `.ci/run`) |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` (in `.ci/run`) |
@@ -130,13 +130,19 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 
 ## Known issues
 
-- The last whole-block `make synth` (RTL of commit 9395878) met 2,500 ps before placement by only
-  +2.0 ps, on a path from the input port `m_result_axis_tready` through the 64-bit carry chain of
-  the CSR result counter. The RTL now registers that handshake and the other deep port paths (the CSR
-  read address, the completion data, the command length check and the key intake's ready), and the
-  key intake alone at full size meets with +1,329.2 ps, but the whole block has not been synthesized
-  on the current RTL: a run on commit 6151359 was stopped in ABC mapping after 3 hours. Timing
-  after placement of the full-size block has not been run.
+- The last whole-block `make synth` that finished (RTL of commit 9395878) met 2,500 ps before
+  placement by only +2.0 ps, on a path from the input port `m_result_axis_tready` through the 64-bit
+  carry chain of the CSR result counter. The RTL now registers that handshake and the other deep port
+  paths, and the small netlist of commit 80ff6c4 shows every port group at +1,550 ps or more with at
+  most 9 cells. The whole full-size block has not been synthesized on this RTL: one run was stopped in
+  ABC after 3 hours, one was killed out of memory in ABC after 2 h 12 min while gate-level compiles
+  shared the machine, and one was stopped after an hour because it could not finish in the working
+  day. It needs the machine to itself for about two and a half hours. Timing after placement of the
+  full-size block has not been run.
+- `m_result_axis_tready` still passes 9 cells (the pop, the load choice, fanout buffers and the
+  enable multiplexers of the result FIFO's head registers) before its first register, at +1,550.6 ps
+  before placement. A skid register on the result port would confine it to one register, and it has
+  not been added.
 - `make pnr` has not passed. Six units passed their layouts. `uaru_nexthop` failed both attempts of
   this round: with the core at 20 % hold repair stopped at the resizer's buffer limit, and with the
   core at 27 % the detailed router was killed out of memory at 9.2 GB while other jobs filled the
@@ -148,13 +154,16 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   the clock tree. `uaru_host_if` has not been started, and five units above 40,000 cells at the small
   build (`uaru_fabric`, `uaru_acl_walk`, `uaru_route_engine`, `uaru_acl_leaf` and
   `uaru_route_lookup`) have been neither split nor laid out at a reduced size.
-- The gate-level test (`make gate`) passes on the small netlist of commit 61f348a, but the netlist
-  of the earlier commit 9395878 failed it: 344 cycles after init, during the first route commands,
-  an AXI4-Stream `tvalid` read X. That unknown was not traced to its source. It does not appear on
-  the later netlist, nor in four-state simulations of Yosys generic netlists of either commit, and
-  the old netlist was not kept. The small netlist of the current RTL (port registers, completion
-  output register, route engine resets) has been neither synthesized nor simulated, and the reset
-  check from X last ran on the 9395878 netlist.
+- The small netlist of commit 9395878 failed the gate-level test with an unknown
+  `m_cpl_axis_tvalid`. The cause is traced and lies in the simulation, not the hardware: an SRAM
+  wrapper's address register loaded X because ABC shared logic between the bubble's address select
+  and the lookup path's child address, which is built from lookup registers that no key had loaded
+  yet. A SAT proof shows the register's input is 0 for every value of those registers. The same
+  false unknown can appear in any later netlist where ABC shares logic that way, and would fail
+  `make gate` without a fault in the design. Resetting or initializing the lookup read registers of
+  the banks and the intake's payload registers would remove that source, and it has not been done.
+  The netlists of commits 61f348a and 80ff6c4 pass. The command capture, error log snapshot and
+  insert limit changes came after 80ff6c4 and have not been through a small synthesis.
 - Near full load one host insert waits for many bubbles, because every bucket read of the search
   takes one. At 90 % load the worst of 1,024 inserts took 2,407 clocks with 49 bucket reads, while
   the average was 336.7 clocks, within the specification's average of 1,600.
