@@ -817,9 +817,11 @@ two synthesis runs, ran all of them on the coverage builds, and all passed. Its 
 points hit, the figures that the README gives. It took 3,076 s of wall time and 11,108 s of user
 CPU time on that loaded machine. The CPU times above were not measured again.
 
-Two cases for review rows DR-08 and DR-12 came after that run, ``dr08_bubble_rate`` and
-``faults_inject_commit_words``, which bring the suite to 213 tests. They were run on their own on
-the small build and are not part of the coverage figures.
+On the RTL and tests of commit 56bf73a, 227 tests, ``make coverage`` ran on a clean clone with three
+workers beside two layouts and gate-level simulations, and all 227 tests passed. It gave 99.5 % line
+(1,105 of 1,110 points) and 98.4 % branch (1,458 of 1,482) coverage over 134 simulations, with all 60
+cover points hit, and took 3,880 s of wall time and 11,297 s of user CPU time. The scrubber is still
+the lowest unit at 95.6 % line and 89.5 % branch. These are the figures that the README gives.
 
 Proofs and mutants
 ------------------

@@ -114,7 +114,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit 80ff6c4 (702,307 cells) | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit 80ff6c4 (702,307 cells): 300 keys of both families and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; also passed on the netlist of 61f348a. The unknown `tvalid` of the 9395878 netlist was traced to a false unknown of four-state simulation (see Known issues) | `make gate` |
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd`, `uaru_mem_inject` and `uaru_key_intake` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); `uaru_nexthop` failed both attempts (hold repair at the buffer limit with the core at 20 %, then killed out of memory in detailed routing at 27 %); `uaru_stats` (41,119 cells, above the 40,000-cell mark, laid out as it is) stopped in global routing at the deadline, with hold met after the clock tree; the other six units not started (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
-| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,094 of 1,099) and 98.3 % branch (1,447 of 1,472) over 120 simulations of the 211 tests; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,105 of 1,110) and 98.4 % branch (1,458 of 1,482) over 134 simulations of the 227 tests, all passed; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more (commit 56bf73a) | `make coverage` (in `.ci/run`) |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` (in `.ci/run`) |
 | CI wall time on 8 cores, clean clone | about 30 min | this release, on a machine that also ran two synthesis runs: the suite on the coverage builds 3,076 s (211 tests passed), mutants 2,024 s (every row killed or proved equivalent), elab 445 s; there lint was killed out of memory and the allocator proofs timed out at their former 300 s limit, and both passed when run again alone on the same RTL, the proofs with their new 900 s limit (`make lint`, `make formal-buddy_alloc.prove`, `make formal-buddy_alloc.bmc30`). A second clean-clone run with no other load passed lint (1,054 s), elab (434 s), proofs (1,027 s) and mutants (1,586 s); its suite was still running when these figures were written. The last complete run on a quiet machine took 1,447 s for `make ci` (202 tests) | `.ci/run` |
 | CI wall time on 2 cores, clean clone | below 120 min | not measured to the end. Last run (commit 4e9b13f, load average 6 to 21): proofs 252 s, elab 92 s and lint 276 s, then the suite passed 24 of its 202 tests in 83 min and was stopped at 92 min of `make ci`, its coverage builds taking 12 to 37 min each. An earlier run passed the proofs in 154 s, elab in 73 s and lint in 251 s and ran 200 of the 202 suite tests in 70 min before a looping unit test (since fixed) held it | `taskset -c 0,1 .ci/run` |
