@@ -817,6 +817,30 @@ measured with ``/usr/bin/time -v``, and were not recorded for the first six rows
      - 1 h 12 min to the stop, 1.76 GB
      - Stopped by us in the global routing step, after its hold repair, at the deadline of the
        run. Not finished.
+   * - ``uaru_host_if``, first attempt
+     - 80ff6c4
+     - 34,055 after synthesis
+     - 0
+     - 12.0 %
+     - Not reported
+     - -398.0 ps after the clock tree, before hold repair, estimated
+     - Not reached
+     - 9,657, the resizer's limit
+     - 1 h 48 min, 1.19 GB
+     - Failed in the clock tree step with the former SDC. Hold repair found 3,813 endpoints below
+       zero, all fed from input ports, and stopped at the buffer limit with -275.2 ps left.
+   * - ``uaru_host_if``, second attempt
+     - 5963d1d
+     - 34,055 after synthesis
+     - 0
+     - 12.0 %
+     - +930.3 ps after global routing, estimated
+     - No violation after global routing, estimated
+     - Not reached
+     - 258 (256 after the clock tree, 2 after global routing)
+     - 1 h 58 min, 14.3 GB
+     - Failed in detailed routing, killed by the kernel out of memory at 14.3 GB early in the first
+       iteration, while the next-hop router (9 GB) and mutant builds ran beside it.
 
 The worst hold path of ``uaru_result_out`` at BC is a write data register into a
 ``fakeregfile_64x64`` tile, met by 0.07 ps. The macro Liberty file has one typical corner with a
@@ -854,10 +878,14 @@ of the run. It failed both attempts of the latest round, which the two rows abov
   9.0 GB at 30 %, and the kernel killed it at 9.2 GB while other jobs held about 14 GB of the
   24 GB. The unit has 17,263 nets. We have not found what made the router grow that fast.
 
-The SDC was not changed, because its 100 ps stands for the neighbour's tree and not for this unit.
-A third attempt should resume at detailed routing on a quieter machine. The hold path into the
-128x64 tile may still be negative after routing, and the late clock of that tile is the place to
-look.
+After the first attempt of ``uaru_host_if`` failed the same way, we changed the SDC (see
+Constraints). The port delays now follow the clock arrival at one of the unit's own registers, so
+an input port sees the same tree latency as the flop it feeds. With it the host interface's clock
+tree step found 111 hold endpoints below zero, worst -57.0 ps, where the first attempt had 3,813
+with -398.0 ps, and 256 buffers repaired them. Its global routing met setup and hold. Its detailed
+router then grew to 14.3 GB, far more than its 34,055 cells suggest, and was killed. The host
+interface has 7,426 pins on a die at 12 % utilization, and the next-hop router grew the same way, so
+the pins on the die edge are the first place to look. Neither router run had the machine to itself.
 
 ``uaru_stats`` has 41,119 cells at the small build, 3 % above the 40,000 cells past which the
 requirements want a unit split or laid out at a reduced size. We laid it out as it is, neither split
@@ -870,15 +898,17 @@ on the next-hop unit, never ran.
 
 These units were not laid out to the end:
 
-- ``uaru_nexthop``, failed both attempts of the latest round (see above).
-- ``uaru_stats``, stopped by us in global routing at the deadline of the run. It is above 40,000
-  cells and was laid out as it is.
-- ``uaru_host_if``, not started for lack of time. Its synthesis now passes the memory check.
+- ``uaru_nexthop``, failed both attempts of the round before the SDC change (see above).
+- ``uaru_host_if``, failed both attempts (see above). Its best figures are those after global
+  routing in its second attempt.
+- ``uaru_stats``, stopped by us in global routing, laid out as it was before the split.
 - ``uaru_fabric``, ``uaru_acl_walk``, ``uaru_route_engine``, ``uaru_acl_leaf``,
-  ``uaru_route_lookup`` and ``uaru_stats`` as the pieces of the previous section, none of which has
-  been laid out.
-- The check step (``syn/pnr_check.tcl``) for ``uaru_nexthop`` and ``uaru_stats``, because neither
-  run wrote a final database, parasitics or DRC report for it to read.
+  ``uaru_route_lookup`` and ``uaru_stats`` as the pieces of the section Layout units of the large
+  units, none of which has been laid out.
+- The check step (``syn/pnr_check.tcl``) for every unit above, because no run wrote a final
+  database, parasitics or DRC report for it to read.
+- The six units that passed were laid out with the former SDC and have not been run again with the
+  new one.
 
 Earlier runs
 ~~~~~~~~~~~~
