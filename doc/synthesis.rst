@@ -834,7 +834,7 @@ measured with ``/usr/bin/time -v``, and were not recorded for the first six rows
      - 34,055 after synthesis
      - 0
      - 12.0 %
-     - +930.3 ps after global routing, estimated
+     - +930.3 ps after global routing, worst of both corners, estimated
      - No violation after global routing, estimated
      - Not reached
      - 258 (256 after the clock tree, 2 after global routing)
