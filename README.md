@@ -113,7 +113,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +696.8 ps or more except the host interface (+2.0 ps, the path above); every memory's macro inputs +1,232.5 ps or more | `make synth` |
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit 80ff6c4 (702,307 cells) | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit 80ff6c4 (702,307 cells): 300 keys of both families and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; also passed on the netlist of 61f348a. The unknown `tvalid` of the 9395878 netlist was traced to a false unknown of four-state simulation (see Known issues) | `make gate` |
-| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd`, `uaru_mem_inject` and `uaru_key_intake` passed, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); `uaru_nexthop` failed both attempts (hold repair at the buffer limit with the core at 20 %, then killed out of memory in detailed routing at 27 %); `uaru_stats` (41,119 cells, above the 40,000-cell mark, laid out as it is) stopped in global routing at the deadline, with hold met after the clock tree; the other six units not started (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
+| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `uaru_counter_exec`, `uaru_scrub`, `uaru_result_out`, `uaru_acl_cmd`, `uaru_mem_inject` and `uaru_key_intake` passed with the former SDC, with worst setup +1,042.2 ps (`uaru_scrub`, WC) and worst hold +0.1 ps (`uaru_result_out`, BC); `uaru_nexthop` and `uaru_host_if` failed both attempts (best for the host interface: +930.3 ps setup and no hold violation after global routing, then the detailed router killed out of memory at 14.3 GB); the six units above 40,000 cells are split into 30 layout units, none laid out yet (see `doc/synthesis.rst`) | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.5 % line (1,105 of 1,110) and 98.4 % branch (1,458 of 1,482) over 134 simulations of the 227 tests, all passed; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more (commit 56bf73a) | `make coverage` (in `.ci/run`) |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` (in `.ci/run`) |
 | CI wall time on 8 cores, clean clone | about 30 min | this release, on a machine that also ran two synthesis runs: the suite on the coverage builds 3,076 s (211 tests passed), mutants 2,024 s (every row killed or proved equivalent), elab 445 s; there lint was killed out of memory and the allocator proofs timed out at their former 300 s limit, and both passed when run again alone on the same RTL, the proofs with their new 900 s limit (`make lint`, `make formal-buddy_alloc.prove`, `make formal-buddy_alloc.bmc30`). A second clean-clone run with no other load passed lint (1,054 s), elab (434 s), proofs (1,027 s) and mutants (1,586 s); its suite was still running when these figures were written. The last complete run on a quiet machine took 1,447 s for `make ci` (202 tests) | `.ci/run` |
@@ -143,17 +143,21 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   enable multiplexers of the result FIFO's head registers) before its first register, at +1,550.6 ps
   before placement. A skid register on the result port would confine it to one register, and it has
   not been added.
-- `make pnr` has not passed. Six units passed their layouts. `uaru_nexthop` failed both attempts of
-  this round: with the core at 20 % hold repair stopped at the resizer's buffer limit, and with the
-  core at 27 % the detailed router was killed out of memory at 9.2 GB while other jobs filled the
-  machine. Its best figures, after global routing and estimated, are +791.4 ps of setup slack at WC
-  and -2.6 ps of hold slack at BC (an address register into a `fakeram7_128x64` tile whose clock
-  arrives 122 ps late). Every unit's clock tree is much slower than the 100 ps of source latency that
-  the SDC gives the neighbour, so hold repair puts thousands of buffers on the port inputs.
-  `uaru_stats` (41,119 cells, laid out as it is) was stopped in global routing, with hold met after
-  the clock tree. `uaru_host_if` has not been started, and five units above 40,000 cells at the small
-  build (`uaru_fabric`, `uaru_acl_walk`, `uaru_route_engine`, `uaru_acl_leaf` and
-  `uaru_route_lookup`) have been neither split nor laid out at a reduced size.
+- `make pnr` has not passed. Six units passed their layouts with the former SDC and have not been
+  run again with the current one. `uaru_nexthop` failed both attempts of its round (hold repair at
+  the resizer's buffer limit, then the detailed router killed out of memory at 9.2 GB), and so did
+  `uaru_host_if`: its first attempt stopped at the buffer limit in the clock tree step, because the
+  former SDC gave the ports a fixed 100 ps of clock latency against trees of 440 ps to 530 ps. The
+  SDC now takes the port delays from the clock arrival at one register of the unit, and the second
+  attempt met setup (+930.3 ps) and hold after global routing with 258 hold buffers, but its detailed
+  router grew to 14.3 GB and was killed out of memory beside another layout. Both failing units have
+  thousands of pins on a small die, which is the first suspect for the router's memory. The six units
+  above 40,000 cells are now laid out as 30 sub-module units (`uaru_ecc_ram.trie_l4` and the like),
+  none of them yet. Two of those pieces are still above 40,000 cells (`uaru_long_prefix_array`
+  46,071, which cannot be split without an RTL change, and `uaru_host_table` 41,778), the logic of
+  the parents outside their sub-modules (about 28,000 cells in all) has no layout, and a bank and
+  the level logic that reads it are separate pieces, so the path between them is checked against
+  the port budget on each side and not as a whole.
 - The small netlist of commit 9395878 failed the gate-level test with an unknown
   `m_cpl_axis_tvalid`. The cause is traced and lies in the simulation, not the hardware: an SRAM
   wrapper's address register loaded X because ABC shared logic between the bubble's address select
