@@ -832,7 +832,8 @@ task. In the run recorded there, every task passed. The prove tasks hold unbound
 task found no failure in 30 cycles, and the cover tasks reached all their covers. In the latest
 clean-clone ``.ci/run`` with no other load, all twelve tasks passed in 1,027 s. In the run before
 it, beside two synthesis runs, the two allocator tasks timed out at their former 300 s limit and
-passed when run again alone with the present 900 s limit.
+passed when run again alone with the present 900 s limit. On commit 56bf73a the twelve tasks passed
+in 577 s on a clean clone beside layouts and gate-level simulations.
 
 .. list-table::
    :header-rows: 1
@@ -859,7 +860,10 @@ passed when run again alone with the present 900 s limit.
 ``make mutants`` applies every row of ``dv/mutants/mutants.csv`` to a copy of the RTL and runs the
 test that the row names. The table holds 37 mutants, and every test it names is collected by
 ``make test``. M10 left it when its line went, and M50 was drawn in its place. It records 35 of them killed, while M36 and M40 survive and are proved equivalent
-by their ``eqy`` runs. The mutation note describes the method and the runs.
+by their ``eqy`` runs. On commit 56bf73a all 37 were run again with one copy at a time: 35 killed
+and M36 and M40 proved equivalent. The builds of M46, M47 and M49 were killed out of memory by a
+layout beside them and counted as build errors, so those three and M50, whose run was cut off, were
+run again and killed. The mutation note describes the method and the runs.
 
 Not yet covered
 ---------------
