@@ -1154,9 +1154,8 @@ Not run
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
 - ``make synth`` of the RTL after commit 9395878. It now holds the pointer range checks, the
-  long-prefix repair marks, the packed profile ports, the port-path changes and the route engine
-  resets.
-- The gate-level test and the reset check from X on a small netlist of the current RTL. The test
-  passed on the netlist of commit 61f348a, and the reset check last ran on that of commit 9395878.
-- A trace of the unknown ``tvalid`` of the 9395878 netlist (see Gate-level test).
+  long-prefix repair marks, the packed profile ports, the port-path changes, the route engine
+  resets, the command capture, the error log snapshot and the insert limit copies.
+- The gate-level test and the reset check from X on a small netlist with the command capture, the
+  error log snapshot and the insert limit copies. Both passed on the netlist of commit 80ff6c4.
 - ``make pnr`` as one run over the whole unit list with the gate-level part.
