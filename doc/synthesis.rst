@@ -841,6 +841,18 @@ measured with ``/usr/bin/time -v``, and were not recorded for the first six rows
      - 1 h 58 min, 14.3 GB
      - Failed in detailed routing, killed by the kernel out of memory at 14.3 GB early in the first
        iteration, while the next-hop router (9 GB) and mutant builds ran beside it.
+   * - ``uaru_nexthop``, run again with the new SDC
+     - 5963d1d
+     - 12,504 after synthesis
+     - 2 fakeram7_2048x39, 1 fakeram7_128x64
+     - 27.0 %
+     - +735.5 ps after global routing, worst of both corners, estimated
+     - No violation after global routing, estimated
+     - 2,918 after the first detailed routing iteration
+     - 776 (567 after the clock tree, 209 after global routing)
+     - Over 1 h to the stop, 10.2 GB
+     - Stopped by us in the second detailed routing iteration at the end of the working day. Not
+       finished.
 
 The worst hold path of ``uaru_result_out`` at BC is a write data register into a
 ``fakeregfile_64x64`` tile, met by 0.07 ps. The macro Liberty file has one typical corner with a
@@ -898,7 +910,8 @@ on the next-hop unit, never ran.
 
 These units were not laid out to the end:
 
-- ``uaru_nexthop``, failed both attempts of the round before the SDC change (see above).
+- ``uaru_nexthop``, failed both attempts of the round before the SDC change, and its run with the
+  new SDC was stopped in detailed routing (see above).
 - ``uaru_host_if``, failed both attempts (see above). Its best figures are those after global
   routing in its second attempt.
 - ``uaru_stats``, stopped by us in global routing, laid out as it was before the split.

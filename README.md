@@ -150,7 +150,10 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   former SDC gave the ports a fixed 100 ps of clock latency against trees of 440 ps to 530 ps. The
   SDC now takes the port delays from the clock arrival at one register of the unit, and the second
   attempt met setup (+930.3 ps) and hold after global routing with 258 hold buffers, but its detailed
-  router grew to 14.3 GB and was killed out of memory beside another layout. Both failing units have
+  router grew to 14.3 GB and was killed out of memory beside another layout. A run of
+  `uaru_nexthop` with the new SDC met setup (+735.5 ps) and hold after global routing with 776 hold
+  buffers and was stopped in detailed routing at 10.2 GB, with 2,918 violations after the first
+  iteration, at the end of the working day. Both failing units have
   thousands of pins on a small die, which is the first suspect for the router's memory. The six units
   above 40,000 cells are now laid out as 30 sub-module units (`uaru_ecc_ram.trie_l4` and the like),
   none of them yet. Two of those pieces are still above 40,000 cells (`uaru_long_prefix_array`
