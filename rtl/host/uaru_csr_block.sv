@@ -229,6 +229,10 @@ module uaru_csr_block
     return write_fire && ({aw_addr_q[CsrAddrW-1:2], 2'b00} == target);
   endfunction
 
+  function automatic logic read_hits(input logic [CsrAddrW-1:0] target);
+    return ar_held_q && ({ar_addr_q[CsrAddrW-1:2], 2'b00} == target);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) move_limit_q <= MoveLimitDefault;
     else if (write_hits(CsrMoveLimit) && w_strb_q[0]) move_limit_q <= w_data_q[3:0];
@@ -319,7 +323,7 @@ module uaru_csr_block
   // ends the snapshot and wins over one taken in its own cycle, because that
   // read returned the log as it stood before the pop.
   assign errlog_shown = errlog_entry_t'(fabric_csr_errlog_entry);
-  assign errlog_entry0_read = ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrErrLogEntry0;
+  assign errlog_entry0_read = read_hits(CsrErrLogEntry0);
 
   // A logged entry has a repeat count of at least one, and the view is zero
   // only while both logs are empty.
@@ -402,7 +406,7 @@ module uaru_csr_block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       keys_hi_q <= '0;
-    end else if (ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrKeysLo) begin
+    end else if (read_hits(CsrKeysLo)) begin
       keys_hi_q <= keys_q[EventCounterW-1:WordW];
     end
   end
@@ -410,7 +414,7 @@ module uaru_csr_block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       results_hi_q <= '0;
-    end else if (ar_held_q && {ar_addr_q[CsrAddrW-1:2], 2'b00} == CsrResultsLo) begin
+    end else if (read_hits(CsrResultsLo)) begin
       results_hi_q <= results_q[EventCounterW-1:WordW];
     end
   end
