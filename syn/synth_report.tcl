@@ -184,13 +184,23 @@ proc port_group_of { name } {
   return ""
 }
 
+# The register clock pin on the path, or an empty string when the path
+# begins at a port.
+proc launch_clock_pin { pins } {
+  foreach pin $pins {
+    if { ![$pin is_top_level_port] && [get_property $pin is_register_clock] } {
+      return $pin
+    }
+  }
+  return ""
+}
+
 # The launch point is the register whose clock pin is on the path, or else
 # the input port where the path begins.
 proc path_launch { pins } {
-  foreach pin $pins {
-    if { ![$pin is_top_level_port] && [get_property $pin is_register_clock] } {
-      return [get_full_name [$pin instance]]
-    }
+  set clock_pin [launch_clock_pin $pins]
+  if { $clock_pin ne "" } {
+    return [get_full_name [$clock_pin instance]]
   }
   return [get_full_name [lindex $pins end]]
 }
@@ -217,12 +227,7 @@ proc path_text { from to title } {
   foreach path_end $ends {
     set pins [[$path_end path] pins]
     set end_is_port [[$path_end pin] is_top_level_port]
-    set start_is_port 1
-    foreach pin $pins {
-      if { ![$pin is_top_level_port] && [get_property $pin is_register_clock] } {
-        set start_is_port 0
-      }
-    }
+    set start_is_port [expr { [launch_clock_pin $pins] eq "" }]
     if { ($title eq "in-reg" && $end_is_port) || ($title eq "reg-out" && $start_is_port) } {
       continue
     }
