@@ -33,6 +33,11 @@
 #define UARU_CSR_ERRLOG_ENTRY1 0x068u
 #define UARU_CSR_ERRLOG_POP 0x06Cu
 #define UARU_CSR_ALLOC_FREE(i) (0x080u + 4u * (uint32_t)(i))
+#define UARU_CSR_HOST_ROUTES 0x0B0u
+#define UARU_CSR_LONG_PREFIX_ROUTES 0x0B4u
+#define UARU_CSR_ACL_VERSION_LO 0x0B8u /* tables 0 to 31 */
+#define UARU_CSR_ACL_VERSION_HI 0x0BCu /* tables 32 to 63 */
+#define UARU_CSR_CUCKOO_MOVES 0x0C4u
 #define UARU_CSR_PROFILE(c) (0x100u + 4u * (uint32_t)(c))
 
 #define UARU_NUM_ALLOCATOR 11u
@@ -154,14 +159,14 @@
 #define UARU_MEM_NEXT_HOP 12u
 #define UARU_MEM_ECMP_GROUP 13u
 #define UARU_MEM_ECMP_MEMBER 14u
-#define UARU_MEM_HOST_SLOT(i) (15u + (uint32_t)(i)) /* not built */
-#define UARU_MEM_LP_GOLDEN 23u                      /* not built */
-#define UARU_MEM_LP_ARRAY 24u                       /* not built */
-#define UARU_MEM_ACL_ROOT 25u                       /* not built */
-#define UARU_MEM_ACL_LEVEL(level) (24u + (uint32_t)(level)) /* levels 2 to 9, not built */
-#define UARU_MEM_ACL_LANE(i) (34u + (uint32_t)(i))          /* not built */
-#define UARU_MEM_RULE_COUNTER 42u                           /* not built */
-#define UARU_MEM_NH_COUNTER 43u                             /* not built */
+#define UARU_MEM_HOST_SLOT(i) (15u + (uint32_t)(i)) /* way w, slot s at i = 4w + s */
+#define UARU_MEM_LP_GOLDEN 23u
+#define UARU_MEM_LP_ARRAY 24u
+#define UARU_MEM_ACL_ROOT 25u
+#define UARU_MEM_ACL_LEVEL(level) (24u + (uint32_t)(level)) /* levels 2 to 9 */
+#define UARU_MEM_ACL_LANE(i) (34u + (uint32_t)(i))
+#define UARU_MEM_RULE_COUNTER 42u
+#define UARU_MEM_NH_COUNTER 43u
 
 /*
  * COMMAND LAYOUT
@@ -208,6 +213,30 @@
   (((uint32_t)(base) & 0xFFFFu) | (((uint32_t)(count) & 0x1FFFu) << 16))
 #define UARU_ECMP_MAX_SLOT_COUNT 4096u
 
+/* ACL_NODE payload */
+#define UARU_ACL_NODE_P_LEVEL_LSB 0u  /* 3:0, 2 to 9 */
+#define UARU_ACL_NODE_P_ADDR_LSB 8u   /* 19:8 */
+#define UARU_ACL_NODE_P_NODE_LSB 64u  /* 127:64 */
+
+/* ACL_RULE payload */
+#define UARU_ACL_RULE_P_LANE_LSB 0u   /* 2:0 */
+#define UARU_ACL_RULE_P_ROW_LSB 8u    /* 18:8 */
+#define UARU_ACL_RULE_P_FAMILY_BIT 24u
+#define UARU_ACL_RULE_P_WORD_LSB 96u  /* 607:96 */
+
+/* ACL_ROOT payload */
+#define UARU_ACL_ROOT_P_TABLE_LSB 0u  /* 5:0 */
+#define UARU_ACL_ROOT_P_VERSION_BIT 8u
+#define UARU_ACL_ROOT_P_ROOT_LSB 96u  /* 186:96 */
+
+/* ACL_SWITCH payload */
+#define UARU_ACL_SWITCH_P_TABLE_LSB 0u /* 5:0 */
+
+/* COUNTER_READ payload */
+#define UARU_COUNTER_P_MEM_LSB 0u     /* 5:0, 42 or 43 */
+#define UARU_COUNTER_P_INDEX_LSB 8u   /* 31:8 */
+#define UARU_COUNTER_P_CLEAR_BIT 32u
+
 /* MEM_READ, MEM_WRITE payload */
 #define UARU_MEM_P_MEM_LSB 0u         /* 5:0 */
 #define UARU_MEM_P_ADDR_LSB 8u        /* 31:8 */
@@ -233,5 +262,11 @@
 #define UARU_CPL_READ_CORRECTED(d) (((d) >> 28) & 0x1u)
 #define UARU_CPL_READ_UNCORRECTABLE(d) (((d) >> 29) & 0x1u)
 #define UARU_CPL_MEM_READ_BEATS 5u
+
+/* ACL_SWITCH completion data word */
+#define UARU_CPL_SWITCH_VERSION(d) ((d) & 0x1u)
+
+/* A COUNTER_READ that completes OK has one more beat, packets in bits 63:0, bytes in 127:64 */
+#define UARU_CPL_COUNTER_READ_BEATS 2u
 
 #endif
