@@ -841,9 +841,9 @@ Registers
      -
    * - 0x008
      - CONTROL
-     - RW
-     - 0
-     - [0] ERRLOG_CLEAR: writing 1 empties both error logs and clears their overflow flags (reads 0)
+     - WO
+     -
+     - [0] ERRLOG_CLEAR: writing 1 empties both error logs and clears their overflow flags
    * - 0x00C
      - STATUS
      - RO
@@ -1059,10 +1059,10 @@ write that takes effect in that cycle or while the command executes applies from
 on, even when that command was accepted before the write.
 
 An access to an unmapped offset returns SLVERR. A write to a read-only register is ignored and
-returns OKAY, and a read of ERRLOG_POP returns 0 with OKAY and removes nothing. Byte strobes are
-honoured. Only the bytes whose strobe is set are written, so a write to IRQ_STATUS, CONTROL or
-ERRLOG_POP with ``wstrb[0]`` clear changes nothing. A write to ERRLOG_POP with ``wstrb[0]`` set
-pops whatever its data.
+returns OKAY. A read of CONTROL or ERRLOG_POP returns 0 with OKAY and has no effect. Byte strobes
+are honoured. Only the bytes whose strobe is set are written, so a write to IRQ_STATUS, CONTROL or
+ERRLOG_POP with ``wstrb[0]`` clear changes nothing. A write to ERRLOG_POP with ``wstrb[0]`` set pops
+whatever its data.
 
 .. list-table:: PROFILE fields
    :header-rows: 1
