@@ -45,9 +45,6 @@ Units
      - ``uaru_host_if``
      - Command parser and sequencer, table writer, completions, CSRs, interrupt
 
-The host table, the long-prefix table, the ACL, the counters and the scrubber are not built yet. The
-package reserves their memory ids, stages and requester ports.
-
 ::
 
         s_key_axis                                                      m_result_axis
@@ -845,12 +842,11 @@ cycle t. A read whose AR handshake is in cycle t samples it in cycle t + 1 from 
 and a read of KEYS_LO or RESULTS_LO latches the high half in that same cycle. A second register on
 the intake's pulses would move KEYS and BUBBLES one cycle behind that rule.
 
-Rules for the units not built yet
----------------------------------
+Rules settled in the plan review
+--------------------------------
 
-The ACL, the counters and the scrubber are not built yet, and the host table is filled only by
-MEM_WRITE until the update engine handles host routes. These rules were settled while the plan was
-reviewed, and the units must follow them.
+These rules were settled while the plan was reviewed, before the ACL, the counters and the
+scrubber were built, and those units follow them.
 
 - ACL per family. A profile has an ACL enable and a table number for each family, so a dual-stack
   ingress class has an IPv4 and an IPv6 ACL. A key whose selected table root names the other family
