@@ -1715,14 +1715,14 @@ request that has not been made.
 Pass time
 ~~~~~~~~~
 
-A pass covers every word of every memory with depth, 746,368 words in the full-size build once every
-unit is built. With no keys offered and ``SCRUB_INTERVAL`` at or below 4, a word takes 4 cycles
-(measured in the small build by ``make test``, ``test_faults[faults_scrub_line_rate]``), so a pass
-takes about 3.0 million cycles (7.5 ms at 400 MHz). With a larger interval it takes that many cycles
-per word, about 47.8 million cycles (0.12 s) at the reset value of 64. With keys offered in every
-cycle and ``SCRUB_TIMER`` = 0 a pass never completes. With a timer T each word takes about T + 6
-cycles plus the access stage of its memory (5 to 53), and one key slot, so a pass takes roughly
-746,368 x (T + 40) cycles.
+A pass covers every word of every memory with depth, 746,368 words in the full-size build. With no
+keys offered and ``SCRUB_INTERVAL`` at or below 4, a word takes 4 cycles (measured in the small
+build by ``make test``, ``test_faults[faults_scrub_line_rate]``), so a pass takes about 3.0 million
+cycles (7.5 ms at 400 MHz). With a larger interval it takes that many cycles per word, about 47.8
+million cycles (0.12 s) at the reset value of 64. With keys offered in every cycle and
+``SCRUB_TIMER`` = 0 a pass never completes. With a timer T each word takes about T + 6 cycles plus
+the access stage of its memory (5 to 53), and one key slot, so a pass takes roughly 746,368 x (T +
+40) cycles.
 
 Write-back and the drop rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
