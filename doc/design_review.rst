@@ -6,22 +6,25 @@ who saw only the requirements and the plan. Each reviewer hunted one kind of fai
 plan (ordinary operation, limits and errors, budgets) and reported only faults that a concrete case
 shows. DR-01 to DR-12 are the findings of the design review of the plan, and a second round on the
 fixed plan added DR-13 to DR-17. DR-18 to DR-20 came from reviews of the RTL, and DR-21 to DR-24
-from building the host table, the ACL and the scrubber. CR-01 to CR-08 came from a code review of
-the feature-complete block, of which CR-01 and CR-02 restate DR-19 and DR-20, CR-09 from
-closing the long-prefix repair rule, CR-10 and CR-11 from the synthesized netlist, and CR-12 and
-CR-13 from a review of the interface specification for places where requests meet. This note keeps
-the result.
+from building the scrubber, the long-prefix engine, the leaf matcher and the route-update dispatch.
+CR-01 and CR-02 came from a code review of the first RTL and restate DR-19 and DR-20. CR-03 to
+CR-08 came from a code review of the feature-complete block, CR-09 from closing the long-prefix
+repair rule, CR-10 and CR-11 from the synthesized netlist, and CR-12 and CR-13 from a review of the
+interface specification for places where requests meet. This note keeps the result.
 The fixes are those of the specification (the interface specification and the architecture note),
-and the last column names the test that covers each one, or says plainly that there is none.
+and the last column names the test or run that covers each one, or says plainly that there is none.
+A run outside CI is marked as such in its row.
 
 A test named ``review[case]`` is the pytest item ``test_review[case]`` of ``dv/top/test_top_review.py``,
 which runs the cocotb test of that name on the small build. In the same way ``faults[case]``,
 ``unit_fault[case]`` and ``acl[case]`` are items of ``test_top_faults.py``, ``test_top_unit_faults.py``
 and ``test_top_acl.py``. All of them run on the small build except ``acl[uc3_acl_replace]``, which
-runs on the full-size build. A case named with a unit folder, such as ``test_move_limit`` of
-``dv/unit/cuckoo``, is a cocotb test of that unit's bench and runs inside the folder's pytest item
-(the host interface cases in ``test_host_if[full]``). A proof is named by its task in ``make formal``.
-The verification plan describes each test.
+runs on the full-size build. Other top-level tests are named by file and function, such as
+``test_top_traffic::test_route_changes``. A case named with a unit folder, such as
+``test_move_limit`` of ``dv/unit/cuckoo``, is a cocotb test of that unit's bench and runs inside the
+folder's pytest item (the host interface cases in ``test_host_if[full]``, the long-prefix cases in
+``test_hostlp_small``). A proof is named by its task in ``make formal``. The verification plan
+describes each test.
 
 Findings
 --------
@@ -46,7 +49,8 @@ Findings
        The ``maint_order.prove`` task of ``make formal`` proves the ordering (``formal/arbiter``).
      - ``review[dr01_large_copy]``: a 30th prefix is added to a node holding 29, and later ones are
        added and removed beside it, at full key rate with every result checked against the commit log.
-       The ordering checker bound to the arbiter asserts the same rule in every simulation.
+       The ordering checker bound to the arbiter asserts the same rule in every simulation that
+       holds the arbiter.
    * - DR-02
      - A route add that takes about 650 cycles is followed by a next-hop write. If the table writer
        runs beside the route engine, the next-hop write lands first, and keys see the new port on the
@@ -96,9 +100,9 @@ Findings
        (492 of 512 slots on this RTL), and ``test_move_limit`` runs chains of exactly the move limit
        (OK) and one longer (TABLE_FULL, table unchanged). ``test_full_size_fill`` of
        ``dv/model/tests/test_route_tables.py`` fills the full-size table with 65,536 random host
-       routes in the model of the search. On the RTL the full-size fill runs only outside
-       ``make test``, in ``make hostfill`` (``test_cuckoo_fill_full``), and the README gives its
-       figures.
+       routes in the model of the search. On the RTL the full-size fill runs only in
+       ``make hostfill`` (``test_cuckoo_fill_full``, marked ``long``), outside ``make test`` and CI,
+       and the README gives its figures.
    * - DR-07
      - A scrubber that takes one bubble per 1,024 cycles lets only 1,023 keys in per 1,024 clocks.
      - Requirement missed
@@ -133,7 +137,9 @@ Findings
      - Data corruption
      - An uncorrectable read on any command path aborts the command before its commit with status
        ECC_ERROR, and the fresh blocks go straight back. Data that failed its check is never written
-       back. MEM_WRITE can repair a word.
+       back under a fresh codeword. An uncorrectable counter word is written back poisoned, so a
+       COUNTER_READ of it completes ECC_ERROR until a clearing read zeroes it. MEM_WRITE can repair
+       a word.
      - ``review[dr10_ecc_abort]``: a double-bit error is planted with MEM_WRITE (``encode`` clear) in a
        level-4 node, and an insert that copies it as a sibling must complete with ECC_ERROR and leave
        the table unchanged. Keys through the node get LOOKUP_ERROR, and keys elsewhere are unaffected.
@@ -144,9 +150,10 @@ Findings
        needs a new one-word result block and finds none, so the table can never shrink.
      - Hang
      - Each allocator keeps a delete reserve of one free block per order that inserts never take. The
-       block a delete frees refills the reserve after its grace period.
-     - ``test_top_exhaust``: the small build is filled to OUT_OF_MEMORY and every route is then
-       deleted under traffic, nodes whose delete needs a fresh block first.
+       block a delete frees refills the reserve after its grace period, and a reserve still missing
+       is refilled from the free pool (DR-19).
+     - ``test_top_exhaust::test_fill_and_drain``: the small build is filled to OUT_OF_MEMORY and
+       every route is then deleted under traffic, nodes whose delete needs a fresh block first.
    * - DR-12
      - An inject into a counter hit every clock loses the increments between its read and its write.
        An inject into a node word read before a route commit and written after it reverts the commit.
@@ -237,17 +244,19 @@ Findings
      - Requirement missed (clock)
      - Each memory decides from the slot one stage before its access stage and drives the macro
        controls from registers, and each unit has its own registered copy of the head.
-     - ``maint_order.prove`` (``formal/arbiter``) and every top-level test. ``make synth`` showed the
-       perform registers at +1,436.8 ps, and the later whole-block run meets 2,500 ps before
-       placement (synthesis note, section Whole block at full size).
+     - ``maint_order.prove`` (``formal/arbiter``) and every top-level test. Outside CI, ``make synth``
+       showed the perform registers at +1,436.8 ps, and the whole-block run on commit 24b409a meets
+       2,500 ps before placement (synthesis note, section Whole block at full size).
    * - DR-21
      - Found while building the scrubber. A scrub access waiting in the queue counted as pending
        maintenance, so the intake inserted phase-7 bubbles for it and took key slots.
      - Requirement missed
      - The arbiter counts the scrub accesses in its head and queue, and the intake sees the queue as
        busy only while it holds something else.
-     - ``faults[faults_scrub_line_rate]``, and the queue-busy check in the arbiter cases of
-       ``test_fabric`` (``dv/unit/fabric``).
+     - ``faults[faults_scrub_line_rate]``, and the queue-busy check in the four arbiter cases of
+       ``dv/unit/fabric`` (``test_fabric[arbiter_ordering]``, ``[arbiter_upstream_after_downstream]``,
+       ``[arbiter_seq_wrap]`` and ``[arbiter_reset_mid_traffic]``). The scrub order checker bound to
+       the arbiter asserts the same rule in every top-level test.
    * - DR-22
      - Found while building the long-prefix engine. A delete that writes the compare array first and
        the golden copy second lets a repair reload between the two writes bring the deleted route
@@ -268,8 +277,9 @@ Findings
        engine still pushed detached blocks into the reclaim queue, so two engines posted at once.
      - Data corruption
      - The dispatch takes a command only once the trie control is idle.
-     - The route engine's bound checker (one engine at a time) in ``dv/unit/update`` and
-       ``dv/unit/cuckoo``.
+     - The route engine's bound checker (one engine at a time), which is in the ``dv/unit/update`` and
+       ``dv/unit/cuckoo`` benches and in every top-level test. ``test_mixed_tables`` of
+       ``dv/unit/cuckoo`` interleaves trie, host and long-prefix commands under it.
    * - CR-01
      - The delete reserve of a full bank was refilled only by a freed block of the same order, so a
        run of deletes could wait for good. This is DR-19.
@@ -292,8 +302,8 @@ Findings
        into the stage before. A trie level keeps three clocks and L is 56. The counter banks
        register the middle of their row multiplexer.
      - ``dv/unit/common`` ``test_sram`` (tile arrangements against an array model), every top-level
-       test with L = 56, and ``make synth`` of the whole full-size block (every memory's macro inputs
-       +1,232.5 ps or more before placement, synthesis note).
+       test with L = 56, and, outside CI, ``make synth`` of the whole full-size block on commit
+       24b409a (every memory's macro inputs +1,248.3 ps or more before placement, synthesis note).
    * - CR-04
      - The long-prefix array corrected, masked and compared all 128 entries in one cycle, and its
        unit synthesis never finished.
@@ -301,19 +311,25 @@ Findings
      - The compare is a pipeline: per-entry syndromes and corrected fields are registered a stage
        ahead of the masked compare, and the length select is a registered tree. Single-bit errors
        are still corrected before the compare and double-bit errors still give LOOKUP_ERROR.
-     - ``dv/unit/hostlp``, ``unit_fault[long_prefix_errors]``, the full-size synthesis of
-       ``uaru_long_prefix`` and ``make synth`` of the whole block, where the route lookup unit that
-       holds the compare has +696.8 ps before placement.
+     - ``dv/unit/hostlp`` (``test_hostlp_small`` and ``test_hostlp_full``) and
+       ``unit_fault[long_prefix_errors]``. Outside CI, the full-size synthesis of ``uaru_long_prefix``
+       alone (364,011 cells, +1,042.2 ps before placement, synthesis note, section Registered macro
+       pins) and ``make synth`` of the whole block on commit 24b409a, where the route lookup unit
+       that holds the compare has +836.3 ps. The unit run is the flow's ``synth`` step with
+       ``UARU_UNIT=uaru_long_prefix``, which no make target runs, and it was made with the first
+       version of the registered-pin wrappers.
    * - CR-05
      - Mutant M40 was waived for a test gap, since no test flipped a counter word and then hit the
        same index inside the forwarding window.
      - Test gap
-     - Both tests were written (``dv/unit/stats`` ``flip_then_increment`` and ``test_top_counters``).
-       M40 still survives them, and the unbounded counter proof passes with it, because every access
-       that writes sets its own error pattern, so the changed default is never stored. ``M40.eqy``
-       proves the mutant equivalent, and the waiver is gone.
-     - ``dv/unit/stats`` ``flip_then_increment``, ``test_top_counters``, ``M40.eqy`` in
-       ``make mutants``, and ``counter_forward.prove`` of ``make formal``.
+     - Both tests were written (``dv/unit/stats`` ``flip_then_increment`` and
+       ``test_top_counters::test_counter_inject_window``). M40 still survives them, and the unbounded
+       counter proof passes with it, because every access that writes sets its own error pattern, so
+       the changed default is never stored. ``M40.eqy`` proves the mutant equivalent, and the waiver
+       is gone.
+     - ``dv/unit/stats`` ``flip_then_increment`` (``test_stats[flops]`` and ``test_stats[macros]``),
+       ``test_top_counters::test_counter_inject_window``, ``M40.eqy`` in ``make mutants``, and
+       ``counter_forward.prove`` of ``make formal``.
    * - CR-06
      - The long-prefix repair cases (the unit case ``long_prefix_errors_repaired`` and the top-level
        ``test_hostlp_repair``) fail, one of them for an unknown cause.
@@ -322,8 +338,9 @@ Findings
        model dropped a repaired entry instead of reloading it from the golden copy, and the top-level
        test kept a second model of the repair. The model now reloads from the golden word and the
        test uses the reference model.
-     - ``dv/unit/hostlp`` case ``long_prefix_errors_repaired`` and
-       ``test_top_hostlp::test_hostlp[test_hostlp_repair]``.
+     - ``dv/unit/hostlp`` case ``long_prefix_errors_repaired`` (in ``test_hostlp_small``) and
+       ``test_top_hostlp::test_hostlp[test_hostlp_repair]``. Neither is marked as an expected
+       failure any longer.
    * - CR-07
      - CI ran the tests one at a time and took 4,460 s on 8 cores, so with coverage and formal added
        it would pass the 120-minute limit on a smaller machine.
@@ -332,9 +349,13 @@ Findings
        compiled at -O1. ``make ci`` runs lint, elab, coverage, formal and mutants beside each other
        on six cores or more and one after another on fewer, and the mutant runs skip the baselines
        that the suite already runs.
-     - ``.ci/run`` on a clean clone of earlier RTL, when the suite had 202 tests: 1,447 s on 8
-       cores. ``make ci`` has not been timed as one run on this release, and the 2-core run was not
-       measured to its end (README known issues).
+     - ``.ci/run`` on a clean clone. The landing run of commit 24b409a (227 tests) passed in
+       1,767 s on a machine whose core count was not recorded. The run of commit 2b4dd4a (232
+       tests), beside three layouts, took 1 h 6 min and failed, because the result-path order proof
+       timed out at 900 s, although every test and every mutant row passed and the proof passed when
+       run alone. No 8-core run of this release has been timed on a quiet machine, and the 2-core
+       run was not measured to its end (README known issues). The full-size host table fill
+       (``make hostfill``) is the one test left out of CI.
    * - CR-08
      - A long-prefix entry planted with MEM_WRITE is not in the engine's free-entry bitmap, and a
        leaf row beyond the rule rows aliases a row in range.
@@ -343,9 +364,10 @@ Findings
        MEM_WRITE into managed tables). A pointer beyond its table gives the key LOOKUP_ERROR (trie
        child and result words, route results, group slot ranges, member next hops, ACL child blocks,
        leaf rows, counted rule ids), and a command that carries one completes BAD_COMMAND.
-     - ``test_top_raw::test_raw[...]``, one case per outcome, ``test_raw_range_host_full``, and the
-       unit cases ``pointers_beyond_banks`` (``dv/unit/trie``), ``test_pointer_range``
-       (``dv/unit/front``, ``dv/unit/aclwalk``) and ``test_counter_range`` (``dv/unit/aclleaf``).
+     - The eleven ``test_top_raw::test_raw[...]`` items, one case per outcome,
+       ``test_top_raw::test_raw_range_host_full`` on the full-size build, and the unit cases
+       ``pointers_beyond_banks`` (``dv/unit/trie``), ``test_pointer_range`` (``dv/unit/front``,
+       ``dv/unit/aclwalk``) and ``test_counter_range`` (``dv/unit/aclleaf``).
    * - CR-09
      - A long-prefix entry breaks after a route command has written the new golden word and before
        its array write. The repair reloads the new word, so keys below the commit point see the
@@ -372,10 +394,15 @@ Findings
        cycle of its AR handshake (interface specification, Registers). The completion port is driven
        from an output register, the command length check reads the held header, and the key intake
        counts slot numbers on from stage 1 and picks its ready from precomputed credit limits.
-     - ``test_csr_counter_read_boundary`` (``dv/unit/host``), ``test_top_csr_boundary``, the host
-       interface checker, and the port-group lines of the synthesis report on the small netlist of
-       commit 80ff6c4 (synthesis note, section Port groups of the small build), and ``make synth`` on
-       commit 24b409a: +583.3 ps, every port group +1,550.6 ps or more.
+     - ``test_csr_counter_read_boundary`` (``dv/unit/host``),
+       ``test_top_csr_boundary::test_csr_counter_boundaries``, which aims each counter read's AR
+       handshake at the last transfer of a burst and at one and two clocks after it, and the host
+       interface checker. Outside CI, the port-group lines of the synthesis report on the small
+       netlist of commit 80ff6c4 (synthesis note, section Port groups of the small build), and
+       ``make synth`` on commit 24b409a: +583.3 ps, every port group +1,550.6 ps or more. The host
+       interface layout (``uaru_host_if`` in ``make pnr``) has not passed. Both of its attempts
+       failed, the second with its detailed router killed out of memory, and it has not run with
+       its smaller core (README known issues).
    * - CR-11
      - The small netlist of commit 9395878 failed the gate-level test in Icarus: 344 cycles after init,
        during the first route commands, ``m_cpl_axis_tvalid`` read X. Verilator's two-state
@@ -390,11 +417,12 @@ Findings
        registers of that cone, the intake's payload registers and the other lookup registers that
        reach a memory address beside a maintenance address now reset to zero, so no key is needed
        to make them known.
-     - ``make gate`` and the reset check on the 80ff6c4 netlist, the 9395878 netlist synthesized
-       again and traced with ``UARU_GATE_WAVES``, ``test_top_random_init`` (eight random initial
-       states), and the completion checker's assertion that a cleared retirement flag belongs to a
-       written entry. ``make gate`` and the reset check also pass on the c1a57dd netlist, which has the
-       added resets.
+     - ``test_top_random_init::test_gate_scenario_random_init`` (eight items, one per random
+       initial state) and the completion checker's assertion that a cleared retirement flag belongs
+       to a written entry. Outside CI, ``make gate`` and the reset check of ``make pnr`` pass on the
+       small netlist of commit c1a57dd, which has the added resets and is the release RTL, and
+       passed before on the 80ff6c4 netlist. The 9395878 netlist was synthesized again and traced
+       with ``UARU_GATE_WAVES``.
    * - CR-12
      - The corrected log holds entry X and the uncorrectable log is empty. Software reads
        ERRLOG_ENTRY0 and gets the low half of X. An uncorrectable error Y is logged, and the shown
@@ -419,9 +447,20 @@ Findings
 Results
 -------
 
-The covered-by column names tests and runs. Every test named above is part of ``make test``
-except the proofs (``make formal``), ``M40.eqy`` (``make mutants``), the full-size host table fill
-(``make hostfill``), the netlist test (``make gate``), the reset check on the netlist (``make pnr``),
-the synthesis runs (``make synth``, and the flow's ``synth`` step on one unit or on the small build,
-as the synthesis note gives them) and the CI run (``.ci/run``). A test that fails is listed in the
-known issues of the README with its reason.
+The covered-by column names tests and runs. ``make ci``, which ``.ci/run`` calls, runs the suite of
+``make test`` on the coverage builds, ``make formal`` and ``make mutants``. Every test, proof and
+mutant named above runs in CI except the full-size host table fill, and no test named above is
+marked as an expected failure or skipped. These named runs are outside CI, and each row that names
+one says so:
+
+- ``make hostfill``, the full-size host table fill (``test_cuckoo_fill_full``, the one test marked
+  ``long``)
+- ``make gate`` and the reset check on the netlist, which ``make pnr`` runs after the unit layouts
+- the unit layouts of ``make pnr``
+- ``make synth``, and the flow's ``synth`` step on one unit or on the small build, as the synthesis
+  note gives them
+
+The last whole-block ``make synth`` ran on commit 24b409a. The RTL changes after it (the resets of
+the lookup and intake registers and the entry count parameter of the long-prefix array) have been
+through the small build only, so no full-size figure above is from the release RTL. A test that
+fails is listed in the known issues of the README with its reason.
