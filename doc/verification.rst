@@ -46,6 +46,8 @@ The files are:
   and checks every result and completion.
 - ``builder.py``: command builder for every opcode, random tables and keys, and a table loader that
   programs next hops, ECMP groups, member slots and routes through real commands.
+- ``acl_tree.py``: the ACL decision-tree builder, which cuts the rule space as host software would
+  and emits the ACL_RULE, ACL_NODE and ACL_ROOT commands of one table version.
 - ``runner.py``: builds ``uaru_top`` once per configuration with the cocotb runner and Verilator and
   runs the cocotb modules. ``review_support.py`` holds the helpers of the reset, exhaustion and review
   tests (fault planting, trie walks by MEM_READ, error log decoding, aimed keys).
@@ -516,8 +518,8 @@ model. A bench marked full is built with the full-size tables. The model tests n
        traffic and pointers beyond their tables
    * - ``dv/model/tests/test_model.py``
      - none
-     - Hand-worked cases of key bits, flow hash, SECDED, longest match, ECMP selection, result
-       fields, command beats, statuses and commit logs
+     - Hand-worked cases of key bits, flow hash, SECDED, longest match, ECMP selection, profiles,
+       result fields, command beats, malformed frames, statuses and commit logs
    * - ``dv/model/tests/test_model_units.py``
      - none
      - CRC-32C, host bucket, route sources, ACL priority, fields, statuses and switch, word layouts,
@@ -526,8 +528,8 @@ model. A bench marked full is built with the full-size tables. The model tests n
    * - ``dv/model/tests/test_model_faults.py`` and ``test_model_raw.py``
      - none
      - The model's error rules (host, long-prefix repair windows, ACL walks, a repeated inject of one
-       bit refused), the version that ACL_SWITCH reports, and the outcome of every raw MEM_WRITE into a
-       managed table
+       bit refused), the lowest free long-prefix entry, the version that ACL_SWITCH reports, the
+       outcome of every raw MEM_WRITE into a managed table, and pointers beyond their tables
    * - ``dv/model/tests/test_acl_tree.py``
      - none
      - The ACL tree builder against a linear search of its rules, a lost rule copy caught, a rebuild
@@ -626,14 +628,14 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It collects 232 tests: the model tests,
-the scoreboard tests, the unit tests and every top-level test except those marked ``long`` and the
-netlist test in ``dv/gate``. The one
-``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host table fill at
-full size, which simulates several million clocks and runs outside CI with ``make hostfill``. The
-netlist test needs a synthesized netlist and runs from ``make gate``. One file runs alone with
-``build/venv/bin/python -m pytest dv/top/test_top_reset.py``, and one review case with ``-k dr10``.
-A failing cocotb test fails its pytest item, and the simulator log is kept in
+worker per core by default (``make test JOBS=3`` for fewer). It collects 232 tests: 74 model tests,
+15 scoreboard tests, 45 unit tests and 98 top-level tests, four of which check the review helpers
+without a build. That is every test except the one marked ``long`` and the netlist test in
+``dv/gate``. The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the
+host table fill at full size, which simulates several million clocks and runs outside CI with
+``make hostfill``. The netlist test needs a synthesized netlist and runs from ``make gate``. One
+file runs alone with ``build/venv/bin/python -m pytest dv/top/test_top_reset.py``, and one review
+case with ``-k dr10``. A failing cocotb test fails its pytest item, and the simulator log is kept in
 ``build/top_small/runs`` or ``build/top_full/runs``.
 
 Tests share their Verilator builds. ``dv/conftest.py`` wraps the build step of the cocotb runner, so
@@ -674,25 +676,26 @@ starts it again with the time that was left. A test past its limit fails with
 ``Failed: Timeout (>1800.0s) from pytest-timeout``, and the other tests go on.
 
 We leave the builds out because their time follows the load of the machine, and a build cannot
-loop. In two-core runs of ``make coverage`` at load averages between 10 and 28, the coverage builds
+loop. In the two-core ``.ci/run`` of commit 4e9b13f (see Two-core run below), the coverage builds
 took 12 minutes for the small top level and the ACL walker bench, 17.5 minutes for the full-size top
-level, and over 30 minutes for the route lookup bench, which would have used up any limit that
-counts it. What is left is the simulation and the test's own Python. The full-size tests used
-about 100 s of CPU time each after their build, and a unit simulation 1 to 22 s, so the limits
-leave a wide margin for a loaded machine. A test that loops costs one worker at most 30 minutes, or
-an hour on the full-size build, instead of the rest of the 120 minutes of CI.
+level, and 37 minutes for the route lookup bench, which would have used up any limit that counts
+it. What is left is the simulation and the test's own Python. In the 165-test suite run under
+Measured figures, the full-size tests used about 100 s of CPU time each after their build, and a
+unit simulation 1 to 22 s, so the limits leave a wide margin for a loaded machine. A test that loops
+costs one worker at most 30 minutes, or an hour on the full-size build, instead of the rest of the
+120 minutes of CI.
 
 The limit uses the signal method of pytest-timeout. The alarm interrupts a loop in the test's own
 Python as well as the wait on a simulator that hangs or whose cocotb test loops, and the runner's
-``subprocess.run`` then kills the simulator. We checked both cases on two workers under
-``--dist loadgroup`` with a throwaway test file and a 20 s limit. Both failed with the message
-above, the simulation 20 s after its 44 s build, the simulator got SIGKILL and no process was left
-behind. We do not use the thread method, because it ends the whole pytest worker, and pytest-xdist
-under ``--dist loadgroup`` then runs the same test again on the replacement worker. In the same
-check the looping simulator test ran nine times, until the budget of eight worker restarts ran out.
-The signal method cannot stop a hang inside C code of the pytest process that never returns to
-Python. Our tests wait on their builds and simulators through ``subprocess``, where the alarm does
-arrive.
+``subprocess.run`` then kills the simulator. We checked both cases with the timer of commit
+c4b7775, on two workers under ``--dist loadgroup`` with a throwaway test file and a 20 s limit. Both
+failed with the message above, the simulation 20 s after its 44 s build, the simulator got SIGKILL
+and no process was left behind. We do not use the thread method, because it ends the whole pytest
+worker, and pytest-xdist under ``--dist loadgroup`` then runs the same test again on the
+replacement worker. In an earlier check with the thread method, the looping simulator test ran nine
+times, until the budget of eight worker restarts ran out. The signal method cannot stop a hang
+inside C code of the pytest process that never returns to Python. Our tests wait on their builds
+and simulators through ``subprocess``, where the alarm does arrive.
 
 Other limits stay as they were. The mutant runner runs its tests without a per-test limit and
 keeps its own limit on each run (``MUTANT_TIMEOUT``, 2,400 s). Each proof keeps the ``timeout``
@@ -730,22 +733,23 @@ time is not measured.
 The suite spent its time in the coverage builds, two at a time with two compile jobs each. The small
 top level and the ACL walker bench took 12 minutes each, the full-size top level 17.5 minutes, and
 the route lookup bench 37 minutes. We stopped the run after 92 minutes of ``make ci``, with most of
-the unit builds, the top-level tests and the mutants still to come. An earlier run of the same plan
-reached 200 of the 202 tests in 70 minutes on a quieter machine, so the figure follows the load of
-the machine more than its core count. A run before this one, on commit 9815c01 at a load average of
-13 to 28, took 374 s for the proofs, 135 s for elab and 388 s for lint, and was cut off after 50
-minutes by the end of the shell that had started it.
+the unit builds, the top-level tests and the mutants still to come. An earlier run of the same plan,
+whose commit was not recorded, reached 200 of the 202 tests in 70 minutes on a quieter machine, so
+the figure follows the load of the machine more than its core count. A run before this one, on
+commit 9815c01 at a load average of 13 to 28, took 374 s for the proofs, 135 s for elab and 388 s
+for lint, and was cut off after 50 minutes by the end of the shell that had started it.
 
 Every model is compiled with ``OPT_FAST=-O1`` instead of Verilator's default ``-Os``. The C++
 compile is most of the CPU time of a test. The simulations spend their time in Python, so ``-O1``
-leaves them as fast, while ``-O0`` made the small top-level smoke test five times slower.
+leaves them as fast, while ``-O0`` made the small top-level smoke test five times slower
+(``test_smoke_small``, measured with the figures below).
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below are CPU seconds (user plus system of every process a step started) from runs
-on the shared eight-core machine at a load average of 25 to 60. They were taken on earlier RTL,
-before the suite grew to 211 tests, and were not measured again on this release. At that load a
+on the shared eight-core machine at a load average of 25 to 60. They were taken when the suite had
+165 tests, on a commit that was not recorded, and none of them was measured again. At that load a
 wall time says little, and the CPU time is also inflated when the machine swaps, so the system
 share varies between runs. Each row names what was run.
 
@@ -829,10 +833,10 @@ its longest simulation, and we estimate it at 15 to 20 minutes. Both are estimat
 measurements.
 
 The suite had grown since that run to 211 tests. A clean-clone ``.ci/run`` on eight cores, beside
-two synthesis runs, ran all of them on the coverage builds, and all passed. Its ``make coverage`` gave
-99.5 % line (1,094 of 1,099 points) and 98.3 % branch (1,447 of 1,472) coverage with all 60 cover
-points hit. It took 3,076 s of wall time and 11,108 s of user
-CPU time on that loaded machine. The CPU times above were not measured again.
+two synthesis runs and on a commit that was not recorded, ran all of them on the coverage builds,
+and all passed. Its ``make coverage`` gave 99.5 % line (1,094 of 1,099 points) and 98.3 % branch
+(1,447 of 1,472) coverage with all 60 cover points hit. It took 3,076 s of wall time and 11,108 s of
+user CPU time on that loaded machine. The CPU times above were not measured again.
 
 On the RTL and tests of commit 56bf73a, 227 tests, ``make coverage`` ran on a clean clone with three
 workers beside two layouts and gate-level simulations, and all 227 tests passed. It gave 99.5 % line
@@ -848,17 +852,28 @@ the README gives. In the same run every mutant row passed, and the proofs passed
 result-path order proof, which timed out at its 900 s limit. Run alone on the same RTL it passed
 with 152 s of CPU time.
 
+No figure in this note comes from a later commit. The RTL, the proofs and the mutant table are
+unchanged since 2b4dd4a, and the suite has changed only in the helper code of the result port test
+(commit 328e5ac), which has been collected but not run for these figures.
+
 Proofs and mutants
 ------------------
 
 ``make formal`` runs the twelve SymbiYosys tasks of ``FORMAL_TASKS`` in the Makefile. The formal
-note gives each harness and property, and its section Runs gives the result and time of every
-task. In the run recorded there, every task passed. The prove tasks hold unbounded, the bounded
-task found no failure in 30 cycles, and the cover tasks reached all their covers. In the latest
-clean-clone ``.ci/run`` with no other load, all twelve tasks passed in 1,027 s. In the run before
-it, beside two synthesis runs, the two allocator tasks timed out at their former 300 s limit and
-passed when run again alone with the present 900 s limit. On commit 56bf73a the twelve tasks passed
-in 577 s on a clean clone beside layouts and gate-level simulations.
+note gives each harness and property, and its section Runs gives the result and time of every task
+in one run of ``make formal``, whose commit it does not record. In that run every task passed. The
+prove tasks hold unbounded, the bounded task found no failure in 30 cycles, and the cover tasks
+reached all their covers. The later runs were made on clean clones:
+
+- On commit 2b4dd4a, in ``.ci/run`` beside three layouts, eleven tasks passed and
+  ``result_path.order`` timed out at its 900 s limit. Run alone on the same RTL it passed with 152 s
+  of CPU time.
+- On commit 56bf73a, ``make formal`` beside layouts and gate-level simulations passed all twelve
+  tasks in 577 s.
+- With the suite of 211 tests, on a commit that was not recorded, a ``.ci/run`` with no other load
+  passed all twelve tasks in 1,027 s. In the ``.ci/run`` before it, beside two synthesis runs, the
+  two allocator tasks timed out at their former 300 s limit and passed when run again alone with
+  the present 900 s limit.
 
 .. list-table::
    :header-rows: 1
@@ -883,12 +898,16 @@ in 577 s on a clean clone beside layouts and gate-level simulations.
        access kind, flips included (``formal/stats``)
 
 ``make mutants`` applies every row of ``dv/mutants/mutants.csv`` to a copy of the RTL and runs the
-test that the row names. The table holds 37 mutants, and every test it names is collected by
-``make test``. M10 left it when its line went, and M50 was drawn in its place. It records 35 of them killed, while M36 and M40 survive and are proved equivalent
-by their ``eqy`` runs. On commit 56bf73a all 37 were run again with one copy at a time: 35 killed
-and M36 and M40 proved equivalent. The builds of M46, M47 and M49 were killed out of memory by a
-layout beside them and counted as build errors, so those three and M50, whose run was cut off, were
-run again and killed. The mutation note describes the method and the runs.
+test that the row names. The table holds 37 mutants, 18 in control logic and 19 in the datapath,
+and every test it names is collected by ``make test``. Thirteen rows have moved to
+``dv/mutants/removed.csv`` because they did not build or their line went, the last of them M10, in
+whose place M50 was drawn. The table records 35 mutants killed, while M36 and M40 survive and are
+proved equivalent by their ``eqy`` runs. On commit 56bf73a all 37 were run again with one copy at a
+time: 35 killed and M36 and M40 proved equivalent. The builds of M46, M47 and M49 were killed out of
+memory by a layout beside them and counted as build errors, so those three and M50, whose run was
+cut off, were run again and killed. In the clean-clone ``.ci/run`` of commit 2b4dd4a every row
+passed again, without the runs of the named tests on the unchanged RTL, which ``make ci`` leaves to
+the suite. The mutation note describes the method and the runs.
 
 Not yet covered
 ---------------
