@@ -369,6 +369,23 @@ Tests
        random initial states, ``+verilator+seed+`` 3, 5, 6, 17, 257, 4,099, 65,521 and 1,000,003. Every
        result and completion must match the model, KEYS, RESULTS, COMMANDS and COMPLETIONS must match
        the ports, and every assertion must hold
+   * - ``test_top_spec_checks::test_spec_check[...]``
+     - small
+     - Rules of the specification that no other top-level test reached, under traffic. With the
+       completion port held from idle, a MEM_READ or COUNTER_READ behind an earlier read completion
+       must wait for it, so exactly two commands are accepted, while two NH_WRITEs behind a held
+       MEM_READ execute and the next read waits, both shown by commit points. The read data and
+       counter values (one read with clear) must match the model, and ``m_cpl_axis`` must hold
+       ``tvalid``, ``tdata`` and ``tlast`` while ``tready`` is low, also inside a five-beat
+       completion. Route commands of every table with random bits beyond the prefix length, above
+       bit 31 of IPv4 prefixes and in the reserved header and payload bits add, find (EXISTS),
+       modify and delete the clean route, and the host slots and long-prefix entries read back
+       clean. Other opcodes with reserved bits set act as their clean form. Keys with ones in
+       their reserved bits and in IPv4 address bits 127:32, most sent with ``tlast`` low, must get
+       the clean key's result, through an IPv4 ACL whose root cuts source bits 33:32 and
+       destination bit 40. Uncorrectable next-hop, group and member words and the words at index
+       0 must give LOOKUP_ERROR only to keys that read them, never to denied, bypassed or unrouted
+       keys, and ECC_UNCORRECTABLE must rise by exactly one per such key
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
