@@ -49,8 +49,13 @@ Findings
        The ``maint_order.prove`` task of ``make formal`` proves the ordering (``formal/arbiter``).
      - ``review[dr01_large_copy]``: a 30th prefix is added to a node holding 29, and later ones are
        added and removed beside it, at full key rate with every result checked against the commit log.
-       The ordering checker bound to the arbiter asserts the same rule in every simulation that
-       holds the arbiter.
+       ``review[dr01_child_block_copy]``: a level-3 node is given a child in every even chunk, and
+       of 13 route commands, five of them back to back, the ten that add or remove a child each copy
+       the node's child block of 32 to 34 words. The case takes each copy's size from the model's
+       table and fails if one is below 32 words. Keys at full rate are aimed at every route below
+       the node, every result is checked against the commit log, and every command must complete
+       within 3,000 clocks. The ordering checker bound to the arbiter asserts the same rule in every
+       simulation that holds the arbiter.
    * - DR-02
      - A route add that takes about 650 cycles is followed by a next-hop write. If the table writer
        runs beside the route engine, the next-hop write lands first, and keys see the new port on the
@@ -235,8 +240,10 @@ Findings
      - ``dv/unit/alloc`` ``deletes_at_exhaustion`` in ``test_buddy_alloc[256]`` (60 deletes at
        exhaustion, 27 of them freeing a larger block, 24 refills by a split, worst 20 cycles from
        request to response), and ``buddy_alloc.prove`` of ``make formal`` at 64 words, which
-       includes the refill steps. At 128 words the same case frees no larger block, so it does not
-       reach the refill by a split.
+       includes the refill steps. In ``test_buddy_alloc[128]`` the same case asserts only that every
+       delete gets its block within the bound (worst 2 cycles). The reserves hold 127 of the 128
+       words there, so every delete takes and frees one word and the refill by a split is not
+       reached. The split is therefore covered at 256 words and by the proof only.
    * - DR-20
      - Measured by ``make synth``. The perform decision compared the head's ``min_seq`` with the slot
        in the access cycle and drove the enables of up to 193 macro tiles, -6,149 ps at the slow

@@ -189,9 +189,10 @@ Tests
      - The cases of the design review that the built blocks can show, listed below, and a prefix
        length sweep
    * - ``test_top_review::test_stride_values``, ``test_child_address_by_popcount``,
-       ``test_internal_bits`` and ``test_errlog_entry_fields``
+       ``test_node_children_from_routes``, ``test_internal_bits`` and ``test_errlog_entry_fields``
      - none
-     - The trie walk and error log helpers of ``review_support.py`` against hand-worked values
+     - The trie walk, trie shape and error log helpers of ``review_support.py`` against hand-worked
+       values
    * - ``test_top_gaps::test_gap[...]``
      - small
      - Single-bit errors in a trie node, a result word and a member slot corrected under traffic with
@@ -386,6 +387,12 @@ The review cases are:
 - ``dr01_large_copy``: inserts and deletes beside 29 prefixes of one level-4 node, so 8-word result
   blocks are copied, at full key rate with keys aimed at the node. At least 7 keys must be accepted in
   every 8 clocks while the commands run.
+- ``dr01_child_block_copy``: a level-3 node with a child in every even chunk, so its child block in
+  the level-4 bank holds 32 words. Thirteen route commands run at full key rate, eight one at a time
+  and five back to back, with keys aimed at every route below the node. The ten that add or remove a
+  child copy that block at 32 to 34 words, and the other three change a child's own prefixes only.
+  The case takes each copy's size from the model's table and fails if one is below 32 words. Every
+  command must complete within 3,000 clocks, and at least 7 keys must be accepted in every 8 clocks.
 - ``dr02_add_then_nh_write``: a ROUTE_ADD followed at once by an NH_WRITE of the next hop that the
   covering route uses.
 - ``dr03_cpl_backpressure``: with the completion port held, ``STATUS.CPL_STALLED`` must read 1 and
@@ -628,8 +635,8 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It collects 232 tests: 74 model tests,
-15 scoreboard tests, 45 unit tests and 98 top-level tests, four of which check the review helpers
+worker per core by default (``make test JOBS=3`` for fewer). It collects 234 tests: 74 model tests,
+15 scoreboard tests, 45 unit tests and 100 top-level tests, five of which check the review helpers
 without a build. That is every test except the one marked ``long`` and the netlist test in
 ``dv/gate``. The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the
 host table fill at full size, which simulates several million clocks and runs outside CI with

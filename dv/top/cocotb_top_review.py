@@ -16,6 +16,8 @@ from review_support import (
     hold_pattern,
     internal_bit,
     ipv4,
+    node_children,
+    node_fields,
     read_word,
     stall_phases,
     stride_value,
@@ -37,6 +39,7 @@ from uaru_model import (
     mem_read,
     mem_write,
     nh_write,
+    prefix_from_top,
     route_add,
     route_del,
     route_mod,
@@ -67,6 +70,7 @@ from uaru_model.consts import (
     MEM_NH_COUNTER,
     MEM_RULE_COUNTER,
     OP_ROUTE_ADD,
+    OP_ROUTE_DEL,
     OP_ROUTE_MOD,
     PROFILE_RESET,
     RES_FORWARD,
@@ -98,13 +102,16 @@ async def finish(env):
     env.finish()
 
 
-def keys_in(env, vrf, family, prefix, length, first_key=0, status=None):
-    """Checked keys from key number first_key on whose address falls in prefix/length."""
+def keys_in(env, vrf, family, prefix, length, first_key=0, status=None, end_key=None):
+    """Checked keys numbered from first_key up to end_key (exclusive) whose address falls in
+    prefix/length."""
     width = 32 if family == FAMILY_IPV4 else 128
     count = 0
     for record in env.sb.records:
         key = record.key
         if record.number < first_key or key is None or not record.checked:
+            continue
+        if end_key is not None and record.number >= end_key:
             continue
         if key.vrf != vrf or key.family != family:
             continue
@@ -181,6 +188,156 @@ async def dr01_large_copy(dut):
     worst = window.min_accepts(8)
     env.log.info("DR-01: fewest keys in 8 clocks while commands ran: %s", worst)
     assert worst is not None and worst >= 7, f"{worst} keys accepted in 8 clocks while commands ran, need 7"
+    await finish(env)
+
+
+# DR-01: A CHILD BLOCK OF 32 WORDS OR MORE
+# A level-3 node with a child in every even chunk has a 32-word child block in the level-4
+# bank, so every route change that adds or removes one of its children copies that block.
+WIDE_NODE_CHILDREN = 32
+LARGE_COPY_WORDS = 32
+OTHER_COMMAND_LIMIT = 3_000
+
+
+def model_routes(model, vrf, family):
+    """(length, prefix) of every route of the model's command-order table."""
+    return {(length, prefix_from_top(family, length, top)) for _, _, length, top, _ in model.routes(vrf, family)}
+
+
+def apply_route_change(routes, command):
+    """The route set after command, for ROUTE_ADD and ROUTE_DEL of a route set in routes."""
+    route = (command.info["length"], command.info["prefix"])
+    if command.opcode == OP_ROUTE_ADD:
+        return routes | {route}
+    if command.opcode == OP_ROUTE_DEL:
+        return routes - {route}
+    return routes
+
+
+def child_words_copied(before, after):
+    """Words of the old child block carried into the new one, or 0 if no child changed."""
+    return len(before & after) if before != after else 0
+
+
+@cocotb.test()
+async def dr01_child_block_copy(dut):
+    """Adds and deletes of children of a node with 32 or more, each copying its child block,
+    one at a time and back to back under full key rate."""
+    env, loader = await setup(dut, seed=221)
+    rng = env.rng
+    vrf = 6
+    node_prefix = ipv4(10, 32, 0, 0)
+
+    def child_route(chunk, index, avoid=None):
+        while True:
+            length = rng.randint(19, 24)
+            low = rng.getrandbits(length - 18) << (32 - length)
+            route = Route(vrf, FAMILY_IPV4, length, node_prefix | (chunk << 14) | low, KIND_NEXT_HOP, index)
+            if avoid is None or route.ident() != avoid.ident():
+                return route
+
+    def children():
+        return node_children(model_routes(env.model, vrf, FAMILY_IPV4), FAMILY_IPV4, node_prefix, 3)
+
+    base = [child_route(chunk, 1 + chunk) for chunk in range(0, 64, 2)]
+    cover = Route(vrf, FAMILY_IPV4, 12, node_prefix, KIND_NEXT_HOP, 34)
+    await loader.routes(base + [cover])
+
+    # Node holds a child per even chunk
+    held = children()
+    assert len(held) == WIDE_NODE_CHILDREN, f"the model's table gives {len(held)} children, the case needs {WIDE_NODE_CHILDREN}"
+    node = await find_trie_node(env, vrf, FAMILY_IPV4, node_prefix, 3)
+    ext = node_fields(node.data)["ext_bitmap"]
+    assert ext == sum(1 << chunk for chunk in held), f"level-3 node ext_bitmap {ext:#018x}, the model's table gives {sorted(held)}"
+
+    middle = child_route(31, 40)
+    middle_second = child_route(31, 41, avoid=middle)
+    low_end = child_route(1, 42)
+    high_end = child_route(63, 43)
+    later = [child_route(33, 44), child_route(45, 45)]
+    served = base + [middle, middle_second, low_end, high_end] + later
+    regions = [(vrf, FAMILY_IPV4, route.prefix, route.length) for route in served]
+    regions.append((vrf, FAMILY_IPV4, node_prefix, 12))
+    traffic = Traffic(env, AimedKeys(env.rng, regions, vrfs=[vrf])).start()
+    await env.clocks(200)
+    window = env.start_window()
+    first_key = env.sb.keys_accepted
+
+    # One at a time
+    changes = [
+        middle.add(),
+        low_end.add(),
+        middle_second.add(),
+        route_mod(vrf, FAMILY_IPV4, base[31].length, base[31].prefix, index=46),
+        high_end.add(),
+        route_del(vrf, FAMILY_IPV4, base[0].length, base[0].prefix),
+        route_del(vrf, FAMILY_IPV4, middle.length, middle.prefix),
+        route_del(vrf, FAMILY_IPV4, middle_second.length, middle_second.prefix),
+    ]
+    copies = []
+    for number, command in enumerate(changes):
+        command.tag = 0x1100 + number
+        before = children()
+        (record,) = await send_all(env, [command])
+        assert record.completion.status == ST_OK, f"{command} completed {record.completion.status_name}"
+        words = child_words_copied(before, children())
+        copies.append((record, words, record.presented_cycle - record.last_beat_cycle))
+        await env.clocks(rng.randint(0, 60))
+
+    # Back to back
+    burst = [
+        base[0].add(),
+        later[0].add(),
+        route_del(vrf, FAMILY_IPV4, low_end.length, low_end.prefix),
+        later[1].add(),
+        route_del(vrf, FAMILY_IPV4, high_end.length, high_end.prefix),
+    ]
+    routes = model_routes(env.model, vrf, FAMILY_IPV4)
+    planned = []
+    for number, command in enumerate(burst):
+        command.tag = 0x1200 + number
+        before = node_children(routes, FAMILY_IPV4, node_prefix, 3)
+        routes = apply_route_change(routes, command)
+        planned.append(child_words_copied(before, node_children(routes, FAMILY_IPV4, node_prefix, 3)))
+    records = await send_all(env, burst)
+    previous = copies[-1][0].presented_cycle
+    for record, words in zip(records, planned):
+        assert record.completion.status == ST_OK, f"{record.command} completed {record.completion.status_name}"
+        copies.append((record, words, record.presented_cycle - max(record.last_beat_cycle, previous)))
+        previous = record.presented_cycle
+    assert routes == model_routes(env.model, vrf, FAMILY_IPV4), "the burst's route set differs from the model's table"
+
+    env.stop_window()
+    await traffic.stop()
+
+    # Copy sizes and service times
+    for record, words, service in copies:
+        env.log.info("DR-01: %s copied %d child words in %d clocks", record.command, words, service)
+    large = [words for _, words, _ in copies if words]
+    assert copies[0][1] >= LARGE_COPY_WORDS, f"the first insert copied {copies[0][1]} child words, the case needs {LARGE_COPY_WORDS}"
+    assert len(large) == 10 and min(large) >= LARGE_COPY_WORDS, f"child block copies of {large} words"
+    slowest = max(service for _, _, service in copies)
+    assert slowest <= OTHER_COMMAND_LIMIT, f"a route command took {slowest} clocks, above {OTHER_COMMAND_LIMIT}"
+
+    # Keys through the node during the first copy and the whole run
+    first = copies[0][0]
+    during = [
+        keys_in(env, vrf, FAMILY_IPV4, route.prefix, route.length, first.keys_before, end_key=first.keys_at_completion)
+        for route in base
+    ]
+    env.log.info("DR-01: %d keys through the children during the first copy, fewest per route %d", sum(during), min(during))
+    assert min(during) > 0, "a route of the copied block got no key during the first copy"
+    crossing = [keys_in(env, vrf, FAMILY_IPV4, route.prefix, route.length, first_key) for route in served]
+    assert min(crossing) >= 20, f"a route of the node got only {min(crossing)} checked keys during the changes"
+    worst = window.min_accepts(8)
+    env.log.info("DR-01: fewest keys in 8 clocks while commands ran: %s", worst)
+    assert worst is not None and worst >= 7, f"{worst} keys accepted in 8 clocks while commands ran, need 7"
+
+    # Node after the changes
+    node = await find_trie_node(env, vrf, FAMILY_IPV4, node_prefix, 3)
+    ext = node_fields(node.data)["ext_bitmap"]
+    held = children()
+    assert ext == sum(1 << chunk for chunk in held), f"level-3 node ext_bitmap {ext:#018x}, the model's table gives {sorted(held)}"
     await finish(env)
 
 

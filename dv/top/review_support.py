@@ -59,6 +59,24 @@ def child_address(fields, value):
     return fields["child_base"] + bin(ext & ((1 << value) - 1)).count("1")
 
 
+def node_children(routes, family, address, level):
+    """Chunk values of the children of the trie node at level (1 is the root) on the path of
+    address, derived from a route set of (length, prefix) pairs and never from trie words.
+    A child exists for every chunk under the node's path that leads to a trie route longer
+    than the node's own lengths."""
+    width = ADDR_BITS[family]
+    longest = 31 if family == FAMILY_IPV4 else 64
+    path = STRIDE * (level - 1)
+    children = set()
+    for length, prefix in routes:
+        if not STRIDE * level < length <= longest:
+            continue
+        if prefix >> (width - path) != address >> (width - path):
+            continue
+        children.add(stride_value(family, prefix, level))
+    return children
+
+
 # RAW MEMORY ACCESS
 class MemWord:
     """A MEM_READ answer: data, stored check bits and the error flags."""

@@ -1,10 +1,11 @@
 import pytest
 
-from review_support import child_address, errlog_entry, internal_bit, ipv4, node_fields, stride_value
+from review_support import child_address, errlog_entry, internal_bit, ipv4, node_children, node_fields, stride_value
 from runner import run_top
 
 REVIEW_CASES = [
     "dr01_large_copy",
+    "dr01_child_block_copy",
     "dr02_add_then_nh_write",
     "dr03_cpl_backpressure",
     "dr04_latency_after_stall",
@@ -44,6 +45,21 @@ def test_child_address_by_popcount():
     assert child_address(fields, 5) == 0x41
     assert child_address(fields, 7) == 0x42
     assert child_address(fields, 6) is None
+
+
+def test_node_children_from_routes():
+    routes = [
+        (24, ipv4(10, 32, 0, 0)),
+        (20, ipv4(10, 33, 64, 0)),
+        (22, ipv4(10, 33, 68, 0)),
+        (18, ipv4(10, 34, 0, 0)),
+        (19, ipv4(10, 48, 0, 0)),
+        (32, ipv4(10, 35, 0, 1)),
+        (12, ipv4(10, 32, 0, 0)),
+    ]
+    assert node_children(routes, 0, ipv4(10, 32, 0, 0), 3) == {0b000000, 0b000101}
+    assert node_children(routes, 0, ipv4(10, 32, 0, 0), 2) == {0b100010, 0b100011}
+    assert node_children(routes, 0, ipv4(10, 33, 64, 0), 4) == set()
 
 
 def test_internal_bits():
