@@ -602,7 +602,8 @@ longest any command can take. Every other command takes at most 3,000 clocks. A 
 waits when the command starts adds at most 64 clocks, and each long-prefix repair access performed
 during the command adds at most 8.
 The bounds are derived from one forced bubble in eight, 4 slot reads per bucket and one read and
-one write per move, and no test measures them yet.
+one write per move. ``make test`` checks every command of its rule case ``command_time_bound``
+against them at the small build.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
