@@ -388,6 +388,34 @@ Tests
        destination bit 40. Uncorrectable next-hop, group and member words and the words at index
        0 must give LOOKUP_ERROR only to keys that read them, never to denied, bypassed or unrouted
        keys, and ECC_UNCORRECTABLE must rise by exactly one per such key
+   * - ``test_top_spec_tables::test_spec_tables[...]``
+     - small
+     - Selection rules of the tables and of the error log, from words planted with MEM_WRITE
+       where the specification allows it. A host route planted in two or three slots of its
+       buckets with different next hops must forward by the slot of the lowest memory id, past a
+       slot of another VRF or with ``valid`` clear. Compare entries of length 0, 64, 128, 193, 200
+       and 255 must never match, and among entries of equal length the lowest index must win. IPv6
+       leaves whose slot masks set bits 15:8 must read them as no slot, where a lane alias would
+       reach a catch-all rule, and rules tied on rank and rule id must go to the lowest slot in
+       IPv4 and IPv6 rows. ECMP_GROUP with ``slot_base + slot_count`` equal to the member slot
+       depth must complete OK, and one more, or a sum that wraps at 16 bits, BAD_COMMAND with the
+       old group kept. Pairs of keys spaced 1 to 60 clocks apart meet uncorrectable root, group,
+       member, next-hop and host slot words, and wherever both errors reach the log in one cycle
+       the logged one must follow the memory order of the error log, with the overflow flag set
+   * - ``test_top_spec_regs::test_spec_regs[...]``
+     - small
+     - Register rules at the top. Reads and writes of 15 unmapped offsets must answer SLVERR and
+       change no register they could alias, writes of ones to every read-only register must
+       answer OKAY and change nothing, and reads of ERRLOG_POP and CONTROL must return 0 and
+       leave both error logs as they were. Partial byte strobes on PROFILE, IRQ_ENABLE and
+       MOVE_LIMIT must write only their bytes, and keys must follow the merged profile. IRQ_STATUS
+       bit 3 must be set, and ``irq`` rise, exactly after the edge that hands over the last beat
+       of a BAD_COMMAND completion held behind a five-beat MEM_READ completion, and never earlier
+       or for a good completion. The exact cycle fails, one cycle late, and is marked as an
+       expected failure (see the known issues of the README). Clearing
+       SCRUB_CONTROL.ENABLE must stop the walk, and setting it again must scrub the word at
+       SCRUB_POSITION first, shown by single-bit errors planted there, before it and at the start
+       of the walk. Every ``awprot`` and ``arprot`` value must reach the same registers
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
@@ -539,9 +567,9 @@ model. A bench marked full is built with the full-size tables. The model tests n
        result fields, command beats, malformed frames, statuses and commit logs
    * - ``dv/model/tests/test_model_units.py``
      - none
-     - CRC-32C, host bucket, route sources, ACL priority, fields, statuses and switch, word layouts,
-       counter reads, MEM_INJECT on tracked words, MEM_READ of the memory ids of the later units, and
-       an ECMP rebalance that moves only the changed slots
+     - CRC-32C, host bucket, route sources, ACL priority and ties down to the slot, fields, statuses
+       and switch, word layouts, counter reads, MEM_INJECT on tracked words, MEM_READ of the memory
+       ids of the later units, and an ECMP rebalance that moves only the changed slots
    * - ``dv/model/tests/test_model_faults.py`` and ``test_model_raw.py``
      - none
      - The model's error rules (host, long-prefix repair windows, ACL walks, a repeated inject of one
@@ -645,8 +673,8 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It collects 232 tests: 74 model tests,
-15 scoreboard tests, 45 unit tests and 98 top-level tests, four of which check the review helpers
+worker per core by default (``make test JOBS=3`` for fewer). It collects 248 tests: 75 model tests,
+15 scoreboard tests, 45 unit tests and 113 top-level tests, four of which check the review helpers
 without a build. That is every test except the one marked ``long`` and the netlist test in
 ``dv/gate``. The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the
 host table fill at full size, which simulates several million clocks and runs outside CI with
@@ -870,8 +898,10 @@ result-path order proof, which timed out at its 900 s limit. Run alone on the sa
 with 152 s of CPU time.
 
 No figure in this note comes from a later commit. The RTL, the proofs and the mutant table are
-unchanged since 2b4dd4a, and the suite has changed only in the helper code of the result port test
-(commit 328e5ac), which has been collected but not run for these figures.
+unchanged since 2b4dd4a. The suite has changed in the helper code of the result port test (commit
+328e5ac), in the top-level tests of specification rules (``test_top_spec_checks``,
+``test_top_spec_tables`` and ``test_top_spec_regs``) and in the model's tie of ACL rules on the
+slot, which have been collected but not run for these figures.
 
 Proofs and mutants
 ------------------

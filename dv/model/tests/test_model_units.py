@@ -175,6 +175,28 @@ def test_acl_priority_and_ties():
     assert (result.status, result.acl_hit, result.rule_id, result.qos, result.source) == (RES_FORWARD, 0, 0, 3, SRC_DEFAULT)
 
 
+
+def test_acl_tie_goes_to_lowest_slot():
+    tied = [
+        rule4(9, 4, AclAction(qos=slot), slot=slot, dst_prefix=ip4("10.1.0.0"), dst_len=16)
+        for slot in (11, 6, 14, 7)
+    ]
+    worse = [
+        rule4(9, 5, AclAction(qos=1), slot=1, dst_prefix=ip4("10.1.0.0"), dst_len=16),
+        rule4(10, 4, AclAction(qos=2), slot=2, dst_prefix=ip4("10.1.0.0"), dst_len=16),
+    ]
+    model = acl_model(tied + worse)
+    result = model.expected(Key(dst_addr=ip4("10.1.2.3")), 0)
+    assert (result.acl_hit, result.rule_id, result.qos) == (1, 9, 6)
+    model = acl_model(worse + tied[::-1])
+    assert model.expected(Key(dst_addr=ip4("10.1.2.3")), 0).qos == 6
+    better = rule4(9, 4, AclAction(deny=1, qos=3), slot=3, dst_prefix=ip4("10.1.2.0"), dst_len=24)
+    model = acl_model(tied + [better])
+    result = model.expected(Key(dst_addr=ip4("10.1.2.3")), 0)
+    assert (result.status, result.qos) == (RES_DENY, 3)
+    assert model.expected(Key(dst_addr=ip4("10.1.9.3")), 0).qos == 6
+    assert AclRule.decode(FAMILY_IPV4, tied[0].encode()) == rule4(9, 4, AclAction(qos=11), dst_prefix=ip4("10.1.0.0"), dst_len=16)
+
 def test_acl_fields_and_port_class():
     action = AclAction(deny=1)
     rules = [

@@ -116,6 +116,7 @@ class AclRule:
     port_class: int = 0
     port_class_mask: int = 0
     valid: int = 1
+    slot: int = 0  # slot in the row of its leaf, not part of the word
 
     def matches(self, key, port_class):
         if not self.valid:
@@ -218,11 +219,12 @@ class AclRule:
 
 
 def acl_search(rules, key, port_class):
-    """The winning rule of a linear search, or None: lowest rank, then lowest rule id."""
+    """The winning rule of a linear search, or None: lowest rank, then lowest rule id, then
+    lowest slot. Rules that tie on all three go to the first in the list."""
     best = None
     for rule in rules:
         if rule.matches(key, port_class):
-            if best is None or (rule.rank, rule.rule_id) < (best.rank, best.rule_id):
+            if best is None or (rule.rank, rule.rule_id, rule.slot) < (best.rank, best.rule_id, best.slot):
                 best = rule
     return best
 

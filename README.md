@@ -193,3 +193,9 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   there. We stopped it at 92 minutes of `make ci`. An earlier run on a quieter machine ran 200 of the
   202 tests in 70 minutes. The suite now has a per-test wall-clock limit, so a test that loops fails
   after 30 minutes past its build (an hour on the full-size build) instead of holding CI.
+- IRQ_STATUS bit 3 is set one cycle after the edge that hands over the last beat of a BAD_COMMAND
+  completion, and `irq` rises with it, where the interface specification sets the bit when that
+  beat is handed over. A read with its AR handshake in the handover cycle returns 0. The bit is never
+  set early and never by a good completion. The top-level case
+  `test_spec_regs[regs_bad_command_irq_cycle]` is an expected failure until the RTL or the
+  specification changes.
