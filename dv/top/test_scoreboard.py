@@ -23,6 +23,29 @@ def completion_beats(cmd, status, commit_point):
     return [cmd.opcode | (1 << 8) | (cmd.tag << 16) | (status << 32) | (commit_point << 64)]
 
 
+def run_command(sb, cmd, *, beat_cycle, keys_before, commit_point, completion_cycle, keys_now):
+    """One single-beat command and its OK completion."""
+    sb.command_queued(cmd)
+    sb.on_command_beat(beat_cycle, True, keys_before)
+    sb.on_completion(completion_beats(cmd, ST_OK, commit_point), completion_cycle, completion_cycle, keys_now)
+
+
+def accept_keys(sb, keys, first_cycle):
+    """Queue keys and accept one per cycle from first_cycle on."""
+    for number, key in enumerate(keys):
+        sb.key_queued(key)
+        sb.on_key_accepted(first_cycle + number)
+
+
+def model_with_next_hops():
+    """A model that holds next hops 1 and 2 and no route."""
+    model = UaruModel("small")
+    for cmd in (nh_write(1, next_hop_entry(egress_port=1)), nh_write(2, next_hop_entry(egress_port=2))):
+        model.head.apply(model.decide(cmd)[1])
+        model.view.apply(model.decide(cmd)[1])
+    return model
+
+
 def loaded_scoreboard():
     model = UaruModel("small")
     sb = Scoreboard(model, 52, logging.getLogger("test"), Flag, max_errors=100)
@@ -32,9 +55,7 @@ def loaded_scoreboard():
         route_add(0, FAMILY_IPV4, 8, 10 << 24, index=1),
     ]
     for cmd in setup:
-        sb.command_queued(cmd)
-        sb.on_command_beat(1, True, 0)
-        sb.on_completion(completion_beats(cmd, ST_OK, 0), 5, 5, 0)
+        run_command(sb, cmd, beat_cycle=1, keys_before=0, commit_point=0, completion_cycle=5, keys_now=0)
     return model, sb
 
 
@@ -56,10 +77,7 @@ def test_results_wait_for_commit_points(wrong):
     sb.on_key_accepted(102)
 
     # Old-table results, made by a separate model that never sees the change
-    old = UaruModel("small")
-    for cmd in (nh_write(1, next_hop_entry(egress_port=1)), nh_write(2, next_hop_entry(egress_port=2))):
-        old.head.apply(old.decide(cmd)[1])
-        old.view.apply(old.decide(cmd)[1])
+    old = model_with_next_hops()
     old.view.apply(("add", 0, FAMILY_IPV4, 8, 10, 1))
     sb.on_result(old.expected(keys[0], 0).encode(), 62, 62)
     assert sb.results_checked == 1
@@ -80,18 +98,12 @@ def test_results_wait_for_commit_points(wrong):
 
 def test_commit_point_bounds():
     model, sb = loaded_scoreboard()
-    for n in range(4):
-        sb.key_queued(Key(tag=n))
-        sb.on_key_accepted(10 + n)
+    accept_keys(sb, [Key(tag=n) for n in range(4)], 10)
     change = nh_write(1, next_hop_entry(egress_port=9))
-    sb.command_queued(change)
-    sb.on_command_beat(200, True, 4)
-    sb.on_completion(completion_beats(change, ST_OK, 3), 230, 230, 4)
+    run_command(sb, change, beat_cycle=200, keys_before=4, commit_point=3, completion_cycle=230, keys_now=4)
     assert any("below" in error for error in sb.errors)
     change = nh_write(1, next_hop_entry(egress_port=8))
-    sb.command_queued(change)
-    sb.on_command_beat(240, True, 4)
-    sb.on_completion(completion_beats(change, ST_OK, 9), 250, 250, 4)
+    run_command(sb, change, beat_cycle=240, keys_before=4, commit_point=9, completion_cycle=250, keys_now=4)
     assert any("above" in error for error in sb.errors)
 
 
@@ -100,22 +112,17 @@ def test_commit_floor_is_latency(commit_point, wrong):
     # Keys in cycles 100 to 110 and a last beat in cycle 160 with L = 52: the 8 keys of
     # cycles 100 to 107 came L cycles or more before the last beat
     model, sb = loaded_scoreboard()
-    for n in range(11):
-        sb.key_queued(Key(tag=n))
-        sb.on_key_accepted(100 + n)
+    accept_keys(sb, [Key(tag=n) for n in range(11)], 100)
     change = nh_write(1, next_hop_entry(egress_port=9))
-    sb.command_queued(change)
-    sb.on_command_beat(160, True, 11)
-    sb.on_completion(completion_beats(change, ST_OK, commit_point), 240, 240, 11)
+    run_command(sb, change, beat_cycle=160, keys_before=11, commit_point=commit_point, completion_cycle=240,
+                keys_now=11)
     assert any("below" in error for error in sb.errors) == wrong
 
 
 def test_latency_and_order():
     model, sb = loaded_scoreboard()
     keys = [Key(tag=n, dst_addr=(10 << 24) | n) for n in range(3)]
-    for key in keys:
-        sb.key_queued(key)
-        sb.on_key_accepted(100 + key.tag)
+    accept_keys(sb, keys, 100)
     sb.on_result(model.expected(keys[0], 0).encode(), 152, 152)
     assert not sb.errors
     sb.on_stall(150)
@@ -130,9 +137,7 @@ def test_latency_and_order():
 def test_lost_result_is_reported():
     model, sb = loaded_scoreboard()
     keys = [Key(tag=n) for n in range(2)]
-    for key in keys:
-        sb.key_queued(key)
-        sb.on_key_accepted(100 + key.tag)
+    accept_keys(sb, keys, 100)
     sb.on_result(model.expected(keys[1], 1).encode(), 152, 152)
     assert any("tag" in error for error in sb.errors)
     assert not sb.final_check()
@@ -140,18 +145,12 @@ def test_lost_result_is_reported():
 
 def test_completion_before_keys_pass_their_reads():
     model, sb = loaded_scoreboard()
-    for n in range(4):
-        sb.key_queued(Key(tag=n))
-        sb.on_key_accepted(10 + n)
+    accept_keys(sb, [Key(tag=n) for n in range(4)], 10)
     change = nh_write(1, next_hop_entry(egress_port=9))
-    sb.command_queued(change)
-    sb.on_command_beat(20, True, 4)
-    sb.on_completion(completion_beats(change, ST_OK, 4), 30, 30, 4)
+    run_command(sb, change, beat_cycle=20, keys_before=4, commit_point=4, completion_cycle=30, keys_now=4)
     assert any("cycles after key 3" in error for error in sb.errors)
     change = nh_write(1, next_hop_entry(egress_port=8))
-    sb.command_queued(change)
-    sb.on_command_beat(40, True, 4)
-    sb.on_completion(completion_beats(change, ST_OK, 4), 70, 70, 4)
+    run_command(sb, change, beat_cycle=40, keys_before=4, commit_point=4, completion_cycle=70, keys_now=4)
     assert len(sb.errors) == 1
 
 
@@ -163,13 +162,9 @@ def test_counter_read_waits_for_its_keys(packets):
     model = UaruModel("small", units=ALL_UNITS)
     sb = Scoreboard(model, 52, logging.getLogger("test"), Flag, max_errors=100)
     for cmd in (nh_write(1, next_hop_entry(egress_port=1)), route_add(0, FAMILY_IPV4, 8, 10 << 24, index=1)):
-        sb.command_queued(cmd)
-        sb.on_command_beat(1, True, 0)
-        sb.on_completion(completion_beats(cmd, ST_OK, 0), 5, 5, 0)
+        run_command(sb, cmd, beat_cycle=1, keys_before=0, commit_point=0, completion_cycle=5, keys_now=0)
     keys = [Key(tag=n, dst_addr=(10 << 24) | n, pkt_len=100 + n) for n in range(4)]
-    for number, key in enumerate(keys):
-        sb.key_queued(key)
-        sb.on_key_accepted(10 + number)
+    accept_keys(sb, keys, 10)
 
     # Three keys below the commit point, whose results are still queued at the completion
     read = counter_read(MEM_NH_COUNTER, 1, clear=True)
@@ -199,10 +194,7 @@ REPAIR_SEQUENCES = {
 
 def long_prefix_results(hop):
     """A model whose /96 long-prefix route goes to next hop hop."""
-    model = UaruModel("small")
-    for cmd in (nh_write(1, next_hop_entry(egress_port=1)), nh_write(2, next_hop_entry(egress_port=2))):
-        model.head.apply(model.decide(cmd)[1])
-        model.view.apply(model.decide(cmd)[1])
+    model = model_with_next_hops()
     model.view.apply(model.decide(route_add(0, FAMILY_IPV6, 96, LONG_PREFIX, index=hop))[1])
     return model
 
@@ -214,17 +206,11 @@ def test_repair_never_shows_a_command_early(sequence):
     word = lp_entry(0, 96, LONG_PREFIX, 1)
     setup.append(mem_write(MEM_LP_ARRAY, 0, word ^ 0b11, check=secded.encode(word, 163), encode=False))
     for cmd in setup:
-        sb.command_queued(cmd)
-        sb.on_command_beat(2, True, 0)
-        sb.on_completion(completion_beats(cmd, ST_OK, 0), 6, 6, 0)
+        run_command(sb, cmd, beat_cycle=2, keys_before=0, commit_point=0, completion_cycle=6, keys_now=0)
     keys = [Key(tag=n, family=FAMILY_IPV6, dst_addr=LONG_PREFIX | n) for n in range(6)]
-    for number, key in enumerate(keys):
-        sb.key_queued(key)
-        sb.on_key_accepted(10 + number)
+    accept_keys(sb, keys, 10)
     change = route_mod(0, FAMILY_IPV6, 96, LONG_PREFIX, index=2)
-    sb.command_queued(change)
-    sb.on_command_beat(11, True, 2)
-    sb.on_completion(completion_beats(change, ST_OK, 4), 80, 80, 6)
+    run_command(sb, change, beat_cycle=11, keys_before=2, commit_point=4, completion_cycle=80, keys_now=6)
     views = {"old": long_prefix_results(1), "new": long_prefix_results(2)}
     for number, (key, seen) in enumerate(zip(keys, REPAIR_SEQUENCES[sequence])):
         if seen == "error":
