@@ -94,6 +94,15 @@ class Bench:
         for lane, word in enumerate(words):
             self.post_write(lane, row, word)
 
+    async def send_walks(self, walks):
+        """Perform every queued access, then send the walks back to back and wait for their
+        results."""
+        await self.drain()
+        for walk in walks:
+            await self.key(walk)
+        await self.drain()
+        self.dut._log.info("%d results, %d hits", self.results, self.hits)
+
     async def drain(self, limit=20000):
         for _ in range(limit):
             if not self.ops:
@@ -255,6 +264,14 @@ def wildcard_rule(rng, family):
     return counted_in_range(rule)
 
 
+def open_rule(rng, family):
+    """A wildcard rule with zero prefix lengths and field masks, so that only the fields a
+    test sets afterwards can fail to match."""
+    rule = wildcard_rule(rng, family)
+    rule.update(src_len=0, dst_len=0, proto_mask=0, dscp_mask=0, tcp_flags_mask=0, port_class_mask=0)
+    return rule
+
+
 def rule_near(rng, key, bias=0.85):
     """A rule built around a key, each field matching it with probability bias."""
     family = key["family"]
@@ -304,8 +321,13 @@ def row_words(family, rules):
             for lane in range(M.LANES)]
 
 
+def row_slots(family):
+    """Rule slots of a row: two per lane for IPv4, one for IPv6."""
+    return M.SLOTS if family == M.IPV4 else M.LANES
+
+
 def random_mask(rng, family):
-    slots = M.SLOTS if family == M.IPV4 else M.LANES
+    slots = row_slots(family)
     chosen = rng.sample(range(slots), rng.randint(0, min(8, slots)))
     return sum(1 << slot for slot in chosen)
 
@@ -330,7 +352,7 @@ async def test_random_rules(dut):
     for row in range(ROWS):
         family = row % 2
         base = random_key(rng, family)
-        slots = M.SLOTS if family == M.IPV4 else M.LANES
+        slots = row_slots(family)
         rules = [rule_near(rng, base, bias=0.9) if rng.random() < 0.9 else None
                  for _ in range(slots)]
         rows[row] = (family, base, rules)
@@ -398,11 +420,9 @@ async def test_port_edges(dut):
                           (300, 299)):
             for side in ("src", "dst"):
                 key = random_key(rng, family)
-                rule = wildcard_rule(rng, family)
-                rule.update(src_len=0, dst_len=0, proto_mask=0, dscp_mask=0, tcp_flags_mask=0,
-                            port_class_mask=0)
+                rule = open_rule(rng, family)
                 rule[side + "_port_lo"], rule[side + "_port_hi"] = low, high
-                rules = [rule] + [None] * ((M.SLOTS if family == M.IPV4 else M.LANES) - 1)
+                rules = [rule] + [None] * (row_slots(family) - 1)
                 bench.write_row(row, row_words(family, rules))
                 for port in (low, high, low - 1, high + 1, (low + high) // 2):
                     if 0 <= port <= FULL:
@@ -410,11 +430,7 @@ async def test_port_edges(dut):
                         probe[side + "_port"] = port
                         cases.append(walk_record(probe, row, 1, random_action(rng)))
                 row += 1
-    await bench.drain()
-    for walk in cases:
-        await bench.key(walk)
-    await bench.drain()
-    dut._log.info("%d results, %d hits", bench.results, bench.hits)
+    await bench.send_walks(cases)
     assert bench.results == len(cases)
     assert 0 < bench.hits < bench.results
 
@@ -432,15 +448,13 @@ async def test_prefix_lengths(dut):
         for side in ("src", "dst"):
             lengths = list(range(width + 1))
             # one row holds one rule per slot, each of its own length
-            per_row = M.SLOTS if family == M.IPV4 else M.LANES
+            per_row = row_slots(family)
             for start in range(0, len(lengths), per_row):
                 chunk = lengths[start:start + per_row]
                 key = random_key(rng, family)
                 rules = []
                 for length in chunk:
-                    rule = wildcard_rule(rng, family)
-                    rule.update(src_len=0, dst_len=0, proto_mask=0, dscp_mask=0,
-                                tcp_flags_mask=0, port_class_mask=0)
+                    rule = open_rule(rng, family)
                     rule[side + "_len"] = length
                     rule[side + "_prefix"] = key[side + "_addr"] ^ rng.getrandbits(width - length)
                     rules.append(rule)
@@ -458,11 +472,7 @@ async def test_prefix_lengths(dut):
                         cases.append(walk_record(probe, row, 1 << slot, random_action(rng)))
                 row += 1
     assert row <= ROWS
-    await bench.drain()
-    for walk in cases:
-        await bench.key(walk)
-    await bench.drain()
-    dut._log.info("%d results, %d hits", bench.results, bench.hits)
+    await bench.send_walks(cases)
     assert bench.results == len(cases)
     assert 0 < bench.hits < bench.results
 
@@ -479,12 +489,10 @@ async def test_field_masks(dut):
     for family in (M.IPV4, M.IPV6):
         for field, width in (("proto", 8), ("dscp", 6), ("tcp_flags", 8), ("port_class", 8)):
             key = random_key(rng, family)
-            per_row = M.SLOTS if family == M.IPV4 else M.LANES
+            per_row = row_slots(family)
             rules = []
             for bit in range(per_row):
-                rule = wildcard_rule(rng, family)
-                rule.update(src_len=0, dst_len=0, proto_mask=0, dscp_mask=0, tcp_flags_mask=0,
-                            port_class_mask=0)
+                rule = open_rule(rng, family)
                 rule[field + "_mask"] = (1 << (bit % width)) if bit < 2 * width else 0
                 if bit >= width:
                     rule[field + "_mask"] ^= (1 << width) - 1
@@ -498,11 +506,7 @@ async def test_field_masks(dut):
                     cases.append(walk_record(probe, row, 1 << slot, random_action(rng)))
                 cases.append(walk_record(key, row, 1 << slot, random_action(rng)))
             row += 1
-    await bench.drain()
-    for walk in cases:
-        await bench.key(walk)
-    await bench.drain()
-    dut._log.info("%d results, %d hits", bench.results, bench.hits)
+    await bench.send_walks(cases)
     assert bench.results == len(cases)
     assert 0 < bench.hits < bench.results
 
@@ -516,7 +520,7 @@ async def test_every_slot_mask(dut):
     await bench.start()
     for family, row in ((M.IPV4, 3), (M.IPV6, 4)):
         key = random_key(rng, family)
-        slots = M.SLOTS if family == M.IPV4 else M.LANES
+        slots = row_slots(family)
         rules = []
         for _ in range(slots):
             rule = wildcard_rule(rng, family)
@@ -544,7 +548,7 @@ async def test_eight_rules_and_ties(dut):
     cases = []
     row = 10
     for family in (M.IPV4, M.IPV6):
-        slots = M.SLOTS if family == M.IPV4 else M.LANES
+        slots = row_slots(family)
         for kind in ("ranks", "rule ids", "slots", "mixed"):
             for _ in range(6):
                 key = random_key(rng, family)
@@ -571,11 +575,7 @@ async def test_eight_rules_and_ties(dut):
                 mask = sum(1 << slot for slot in chosen)
                 cases.append(walk_record(key, row, mask, random_action(rng)))
                 row += 1
-    await bench.drain()
-    for walk in cases:
-        await bench.key(walk)
-    await bench.drain()
-    dut._log.info("%d results, %d hits", bench.results, bench.hits)
+    await bench.send_walks(cases)
     assert bench.results == len(cases)
     assert bench.hits == len(cases)
 
@@ -592,7 +592,7 @@ async def test_lane_errors(dut):
     for row in range(20, 36):
         family = row % 2
         key = random_key(rng, family)
-        slots = M.SLOTS if family == M.IPV4 else M.LANES
+        slots = row_slots(family)
         rules = [rule_near(rng, key, bias=0.95) for _ in range(slots)]
         words = row_words(family, rules)
         bench.write_row(row, words)
@@ -608,7 +608,7 @@ async def test_lane_errors(dut):
     for _ in range(1500):
         row = rng.randrange(20, 36)
         family, key, bad_lane, single_lane = rows[row]
-        slots = M.SLOTS if family == M.IPV4 else M.LANES
+        slots = row_slots(family)
         lane_slots = [bad_lane] if family == M.IPV6 else [2 * bad_lane, 2 * bad_lane + 1]
         roll = rng.random()
         if roll < 0.35:
@@ -666,11 +666,10 @@ async def test_counter_range(dut):
         family = row % 2
         rules = []
         for rank, rule_id, count in ranked:
-            rule = wildcard_rule(rng, family)
-            rule.update(src_len=0, dst_len=0, proto_mask=0, dscp_mask=0, tcp_flags_mask=0,
-                        port_class_mask=0, rank=rank, rule_id=rule_id, count=count)
+            rule = open_rule(rng, family)
+            rule.update(rank=rank, rule_id=rule_id, count=count)
             rules.append(rule)
-        rules += [None] * ((M.SLOTS if family == M.IPV4 else M.LANES) - len(rules))
+        rules += [None] * (row_slots(family) - len(rules))
         bench.write_row(row, row_words(family, rules))
         walks[name] = walk_record(random_key(rng, family), row, 0b11, random_action(rng))
     await bench.drain()
