@@ -53,3 +53,21 @@ def flip(data, check, width, position):
 
 def code_length(width):
     return width + hamming_bits(width) + 1
+
+
+def decode(data, check, width):
+    """(corrected data, syndrome, corrected, uncorrectable) of a stored (data, check) pair."""
+    r = hamming_bits(width)
+    hamming = (encode(data, width) ^ check) & ((1 << r) - 1)
+    parity = (bin(data).count("1") + bin(check).count("1")) & 1
+    syndrome = hamming | (parity << r)
+    if syndrome == 0:
+        return data, 0, 0, 0
+    if not parity:
+        return data, syndrome, 0, 1
+    if hamming > code_length(width) - 1:
+        return data, syndrome, 0, 1
+    if hamming == 0 or bin(hamming).count("1") == 1:
+        return data, syndrome, 1, 0
+    index = data_positions(width).index(hamming)
+    return data ^ (1 << index), syndrome, 1, 0

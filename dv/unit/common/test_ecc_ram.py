@@ -22,24 +22,6 @@ CHECK_W = ref.hamming_bits(WIDTH) + 1
 HEAD_DELAY = 1  # the head copy register in front of the memory
 
 
-def decode(data, check):
-    """(corrected data, syndrome, corrected, uncorrectable) from the code definition."""
-    r = ref.hamming_bits(WIDTH)
-    hamming = (ref.encode(data, WIDTH) ^ check) & ((1 << r) - 1)
-    parity = (bin(data).count("1") + bin(check).count("1")) & 1
-    syndrome = hamming | (parity << r)
-    if syndrome == 0:
-        return data, 0, 0, 0
-    if not parity:
-        return data, syndrome, 0, 1
-    if hamming > ref.code_length(WIDTH) - 1:
-        return data, syndrome, 0, 1
-    if hamming == 0 or bin(hamming).count("1") == 1:
-        return data, syndrome, 1, 0
-    index = ref.data_positions(WIDTH).index(hamming)
-    return data ^ (1 << index), syndrome, 1, 0
-
-
 class Model:
     def __init__(self):
         self.words = {}  # addr -> (data, check)
@@ -162,7 +144,7 @@ class Bench:
         for _, kind, payload in due_now:
             if kind == "lookup":
                 addr, data, check = payload
-                corrected, syndrome, corr, uncorr = decode(data, check)
+                corrected, syndrome, corr, uncorr = ref.decode(data, check, WIDTH)
                 if not uncorr:
                     assert int(dut.ram_lookup_data_s2.value) == corrected, (self.cycle, addr)
                 expected_err = uncorr
@@ -170,7 +152,7 @@ class Bench:
                 self.lookups += 1
             else:
                 req, data, check = payload
-                corrected, syndrome, corr, uncorr = decode(data, check)
+                corrected, syndrome, corr, uncorr = ref.decode(data, check, WIDTH)
                 expected_rsp = MAINT_RSP.pack(
                     valid=1, requester=req["requester"], mem=MEM_ID, addr=req["addr"],
                     err_corr=corr, err_uncorr=uncorr, syndrome=syndrome, rcheck=check,

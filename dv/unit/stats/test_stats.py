@@ -35,24 +35,6 @@ DONE_DELAY, ECC_DELAY, RSP_DELAY = 1, 5, 7
 WINDOW = 6  # accesses in flight whose write the array does not show yet
 
 
-def decode(data, check):
-    """(corrected data, syndrome, corrected, uncorrectable) from the code definition."""
-    r = ref.hamming_bits(WORD_W)
-    hamming = (ref.encode(data, WORD_W) ^ check) & ((1 << r) - 1)
-    parity = (bin(data).count("1") + bin(check).count("1")) & 1
-    syndrome = hamming | (parity << r)
-    if syndrome == 0:
-        return data, 0, 0, 0
-    if not parity:
-        return data, syndrome, 0, 1
-    if hamming > ref.code_length(WORD_W) - 1:
-        return data, syndrome, 0, 1
-    if hamming == 0 or bin(hamming).count("1") == 1:
-        return data, syndrome, 1, 0
-    index = ref.data_positions(WORD_W).index(hamming)
-    return data ^ (1 << index), syndrome, 1, 0
-
-
 def word(packets, nbytes):
     return ((nbytes & MASK64) << 64) | (packets & MASK64)
 
@@ -74,7 +56,7 @@ class CounterModel:
     def increment(self, mem, index, length):
         """Returns the error event the read of the word gives, or None."""
         data, check = self.stored(mem, index)
-        value, syndrome, corr, uncorr = decode(data, check)
+        value, syndrome, corr, uncorr = ref.decode(data, check, WORD_W)
         if uncorr:
             self.words[mem][index] = POISON
         else:
@@ -92,7 +74,7 @@ class CounterModel:
         mem, addr = req["mem"], req["addr"]
         in_range = addr < DEPTH[mem]
         data, check = self.stored(mem, addr) if in_range else (0, 0)
-        value, syndrome, corr, uncorr = decode(data, check)
+        value, syndrome, corr, uncorr = ref.decode(data, check, WORD_W)
         is_read = not req["write"] and not req["flip"]
         if in_range:
             if req["flip"]:
