@@ -6,33 +6,22 @@ from pathlib import Path
 from cocotb_tools.runner import get_runner
 
 UNIT_DIR = Path(__file__).resolve().parent
-REPO = UNIT_DIR.parents[2]
-BUILD = REPO / "build" / "aclwalk"
-COMMON = REPO / "dv" / "unit" / "common"
+COMMON = UNIT_DIR.parent / "common"
 
 # The simulator's Python path is taken from this process
 if str(COMMON) not in sys.path:
     sys.path.insert(0, str(COMMON))
 
+from unit_build import REPO, filelist, package  # noqa: E402
 
-def file_list(name):
-    sources = []
-    for line in (REPO / "rtl" / name).read_text().splitlines():
-        line = line.strip()
-        if not line or line.startswith("//") or line.startswith("#"):
-            continue
-        if line.startswith("-f "):
-            sources += file_list(Path(line[3:].strip()).name)
-        else:
-            sources.append(REPO / line)
-    return sources
+BUILD = REPO / "build" / "aclwalk"
 
 
 def sources():
-    files = [REPO / "rtl/pkg/uaru_pkg.sv"]
-    for name in ("common.f", "fabric.f", "front.f", "host.f", "acl.f", "sva_common.f",
-                 "sva_fabric.f", "sva_front.f", "sva_acl.f"):
-        files += file_list(name)
+    files = package()
+    for name in ("common", "fabric", "front", "host", "acl", "sva_common", "sva_fabric", "sva_front",
+                 "sva_acl"):
+        files += filelist(name)
     return files + [UNIT_DIR / "uaru_acl_walk_harness.sv"]
 
 

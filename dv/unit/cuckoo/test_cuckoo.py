@@ -9,25 +9,22 @@ import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
-UPDATE = ROOT / "dv" / "unit" / "update"
-MODEL = ROOT / "dv" / "model"
-BUILD = ROOT / "build" / "update" / "cuckoo"
-BUILD_FULL = ROOT / "build" / "update" / "cuckoo_full"
+sys.path.insert(0, str(HERE.parent / "common"))
+
+from unit_build import REPO, filelist, package  # noqa: E402
+
+UPDATE = REPO / "dv" / "unit" / "update"
+MODEL = REPO / "dv" / "model"
+BUILD = REPO / "build" / "update" / "cuckoo"
+BUILD_FULL = REPO / "build" / "update" / "cuckoo_full"
 SEED = 20261220
 TESTS = 10
 
 
-def file_list(name):
-    return [ROOT / line.strip() for line in (ROOT / "rtl" / name).read_text().splitlines()
-            if line.strip()]
-
-
 def sources():
-    return [ROOT / "rtl" / "pkg" / "uaru_pkg.sv"] + file_list("common.f") + \
-        [ROOT / "rtl" / "lookup" / "uaru_host_hash.sv"] + file_list("update.f") + \
-        file_list("sva_common.f") + file_list("sva_update.f") + \
-        [HERE / "uaru_cuckoo_tb.sv"]
+    return (package() + filelist("common") + [REPO / "rtl" / "lookup" / "uaru_host_hash.sv"]
+            + filelist("update") + filelist("sva_common") + filelist("sva_update")
+            + [HERE / "uaru_cuckoo_tb.sv"])
 
 
 def run(build, defines, test_module, expected_tests, compile_args=()):

@@ -2,27 +2,25 @@
 tests."""
 
 import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
-BUILD = ROOT / "build" / "update" / "unit"
+sys.path.insert(0, str(HERE.parent / "common"))
+
+from unit_build import REPO, filelist, package  # noqa: E402
+
+BUILD = REPO / "build" / "update" / "unit"
 SEED = 20261220
 TESTS = 9
 
 
-def file_list(name):
-    return [ROOT / line.strip() for line in (ROOT / "rtl" / name).read_text().splitlines()
-            if line.strip()]
-
-
 def sources():
-    return [ROOT / "rtl" / "pkg" / "uaru_pkg.sv"] + file_list("common.f") + \
-        [ROOT / "rtl" / "lookup" / "uaru_host_hash.sv"] + file_list("update.f") + \
-        file_list("sva_common.f") + file_list("sva_update.f") + \
-        [HERE / "uaru_route_engine_tb.sv"]
+    return (package() + filelist("common") + [REPO / "rtl" / "lookup" / "uaru_host_hash.sv"]
+            + filelist("update") + filelist("sva_common") + filelist("sva_update")
+            + [HERE / "uaru_route_engine_tb.sv"])
 
 
 def run(source_files, build_dir=BUILD):
