@@ -6,31 +6,12 @@ from cocotb_tools.runner import get_results, get_runner
 REPO = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
 
-BUILD_ARGS = [
-    "--assert",
-    "--x-assign",
-    "unique",
-    "--x-initial",
-    "unique",
-    "-Wno-fatal",
-    "-Wno-lint",
-    "-Wno-style",
-    "-CFLAGS",
-    "-O1",
-]
-PLUSARGS = ["+verilator+rand+reset+2"]
+# The runner hands its own sys.path to the simulator as PYTHONPATH
+for path in (str(HERE), str(REPO / "dv" / "model"), str(REPO / "dv" / "unit" / "trie")):
+    if path not in sys.path:
+        sys.path.insert(0, path)
 
-
-def read_filelist(name, sources):
-    for raw in (REPO / name).read_text().splitlines():
-        line = raw.split("//")[0].strip()
-        if not line:
-            continue
-        if line.startswith("-f "):
-            read_filelist(line[3:].strip(), sources)
-        elif REPO / line not in sources:
-            sources.append(REPO / line)
-    return sources
+from trie_runner import BUILD_ARGS, PLUSARGS, read_filelist  # noqa: E402
 
 
 def rtl_sources():
@@ -54,11 +35,6 @@ def run(size, testcase=None, seed=1):
         build_dir=build_dir,
         always=False,
     )
-    # The runner hands its own sys.path to the simulator as PYTHONPATH
-    paths = [str(HERE), str(REPO / "dv" / "model"), str(REPO / "dv" / "unit" / "trie")]
-    for path in paths:
-        if path not in sys.path:
-            sys.path.insert(0, path)
     results = runner.test(
         hdl_toplevel="tb_hostlp",
         test_module="cocotb_hostlp",
