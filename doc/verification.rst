@@ -417,6 +417,24 @@ Tests
        SCRUB_CONTROL.ENABLE must stop the walk, and setting it again must scrub the word at
        SCRUB_POSITION first, shown by single-bit errors planted there, before it and at the start
        of the walk. Every ``awprot`` and ``arprot`` value must reach the same registers
+   * - ``test_top_spec_order::test_spec_order[...]``
+     - small
+     - Ordering rules where requests meet. With no key in flight, route commands that complete
+       EXISTS or NOT_FOUND in the trie, host and long-prefix tables, SYNC and MEM_READ must report
+       exactly the keys accepted so far as their commit point, and refused commands and long-prefix
+       commands with no entry in use, which read nothing, 0. Under full key rate each such commit
+       point must be the key number of a bubble, no lower than the keys of L cycles before the last
+       beat, and low enough that every key below it was past its table reads at the completion.
+       PROFILE writes with the AW and W handshakes apart in either order, and one behind a held B
+       response, must switch the profile exactly at the keys accepted in the cycle in which the write
+       takes effect. A MOVE_LIMIT or BUCKET_BUDGET write while a host insert runs, shown by STATUS
+       before and after the write, must leave that insert OK or TABLE_FULL as the old value decides
+       and decide the next insert, accepted before the write, by the new value, on routes that the
+       specification's cuckoo search places so that the value decides, with the slots read back
+       against that placement. Pairs of keys meeting uncorrectable trie level, route result,
+       long-prefix, ACL root, rule lane, next-hop, host slot, trie root and next-hop counter words
+       must, where both errors reach the log in one cycle, log the one of the first memory in the
+       log's order, count both and set the overflow flag
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
@@ -680,8 +698,8 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It collects 250 tests: 75 model tests,
-15 scoreboard tests, 45 unit tests and 115 top-level tests, five of which check the review helpers
+worker per core by default (``make test JOBS=3`` for fewer). It collects 254 tests: 75 model tests,
+15 scoreboard tests, 45 unit tests and 119 top-level tests, five of which check the review helpers
 without a build. That is every test except the one marked ``long`` and the netlist test in
 ``dv/gate``. The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the
 host table fill at full size, which simulates several million clocks and runs outside CI with
