@@ -925,8 +925,9 @@ with 152 s of CPU time.
 No figure in this note comes from a later commit. The RTL, the proofs and the mutant table are
 unchanged since 2b4dd4a. The suite has changed in the helper code of the result port test (commit
 328e5ac), in the top-level tests of specification rules (``test_top_spec_checks``,
-``test_top_spec_tables`` and ``test_top_spec_regs``) and in the model's tie of ACL rules on the
-slot, which have been collected but not run for these figures.
+``test_top_spec_tables``, ``test_top_spec_regs`` and ``test_top_spec_order``) and in the model's
+tie of ACL rules on the slot, which have been collected but not run for these figures. The four
+cases of ``test_top_spec_order`` have passed one at a time at the small build.
 
 Proofs and mutants
 ------------------
