@@ -252,7 +252,7 @@ Findings
      - Each memory decides from the slot one stage before its access stage and drives the macro
        controls from registers, and each unit has its own registered copy of the head.
      - ``maint_order.prove`` (``formal/arbiter``) and every top-level test. Outside CI, ``make synth``
-       showed the perform registers at +1,436.8 ps, and the whole-block run on commit 24b409a meets
+       showed the perform registers at +1,436.8 ps, and the whole-block run on commit 328e5ac meets
        2,500 ps before placement (synthesis note, section Whole block at full size).
    * - DR-21
      - Found while building the scrubber. A scrub access waiting in the queue counted as pending
@@ -310,7 +310,7 @@ Findings
        register the middle of their row multiplexer.
      - ``dv/unit/common`` ``test_sram`` (tile arrangements against an array model), every top-level
        test with L = 56, and, outside CI, ``make synth`` of the whole full-size block on commit
-       24b409a (every memory's macro inputs +1,248.3 ps or more before placement, synthesis note).
+       328e5ac (every memory's macro inputs +1,206.2 ps or more before placement, synthesis note).
    * - CR-04
      - The long-prefix array corrected, masked and compared all 128 entries in one cycle, and its
        unit synthesis never finished.
@@ -321,8 +321,8 @@ Findings
      - ``dv/unit/hostlp`` (``test_hostlp_small`` and ``test_hostlp_full``) and
        ``unit_fault[long_prefix_errors]``. Outside CI, the full-size synthesis of ``uaru_long_prefix``
        alone (364,011 cells, +1,042.2 ps before placement, synthesis note, section Registered macro
-       pins) and ``make synth`` of the whole block on commit 24b409a, where the route lookup unit
-       that holds the compare has +836.3 ps. The unit run is the flow's ``synth`` step with
+       pins) and ``make synth`` of the whole block on commit 328e5ac, where the route lookup unit
+       that holds the compare has +782.9 ps. The unit run is the flow's ``synth`` step with
        ``UARU_UNIT=uaru_long_prefix``, which no make target runs, and it was made with the first
        version of the registered-pin wrappers.
    * - CR-05
@@ -356,12 +356,11 @@ Findings
        compiled at -O1. ``make ci`` runs lint, elab, coverage, formal and mutants beside each other
        on six cores or more and one after another on fewer, and the mutant runs skip the baselines
        that the suite already runs.
-     - ``.ci/run`` on a clean clone. The landing run of commit 24b409a (227 tests) passed in
-       1,767 s on a machine whose core count was not recorded. The run of commit 2b4dd4a (232
-       tests), beside three layouts, took 1 h 6 min and failed, because the result-path order proof
-       timed out at 900 s, although every test and every mutant row passed and the proof passed when
-       run alone. No 8-core run of this release has been timed on a quiet machine, and the 2-core
-       run was not measured to its end (README known issues). The full-size host table fill
+     - ``.ci/run`` on a clean clone. The landing runs of commits 24b409a (227 tests) and 328e5ac
+       (232 tests) passed in 1,767 s and 1,907 s on a machine whose core count was not recorded.
+       The run of commit 328e5ac under ``taskset -c 0,1``, beside a whole-block synthesis and
+       layouts on the other six cores, passed every step but took 7,597 s, over the 120-minute
+       limit, so the 2-core case is missed (README known issues). The full-size host table fill
        (``make hostfill``) is the one test left out of CI.
    * - CR-08
      - A long-prefix entry planted with MEM_WRITE is not in the engine's free-entry bitmap, and a
@@ -406,10 +405,11 @@ Findings
        handshake at the last transfer of a burst and at one and two clocks after it, and the host
        interface checker. Outside CI, the port-group lines of the synthesis report on the small
        netlist of commit 80ff6c4 (synthesis note, section Port groups of the small build), and
-       ``make synth`` on commit 24b409a: +583.3 ps, every port group +1,550.6 ps or more. The host
-       interface layout (``uaru_host_if`` in ``make pnr``) has not passed. Both of its attempts
-       failed, the second with its detailed router killed out of memory, and it has not run with
-       its smaller core (README known issues).
+       ``make synth`` on commit 328e5ac: +538.2 ps, every port group +1,590.2 ps or more. The host
+       interface layout (``uaru_host_if`` in ``make pnr``) has not passed. Both attempts of its
+       round failed, the second with its detailed router killed out of memory, and its run on the
+       smaller core met setup and hold after global routing before we stopped its detailed router
+       at 12.3 GB (README known issues).
    * - CR-11
      - The small netlist of commit 9395878 failed the gate-level test in Icarus: 344 cycles after init,
        during the first route commands, ``m_cpl_axis_tvalid`` read X. Verilator's two-state
@@ -467,7 +467,6 @@ one says so:
 - ``make synth``, and the flow's ``synth`` step on one unit or on the small build, as the synthesis
   note gives them
 
-The last whole-block ``make synth`` ran on commit 24b409a. The RTL changes after it (the resets of
-the lookup and intake registers and the entry count parameter of the long-prefix array) have been
-through the small build only, so no full-size figure above is from the release RTL. A test that
+The last whole-block ``make synth`` ran on commit 328e5ac, whose RTL is the same as that of every
+later commit. A test that
 fails is listed in the known issues of the README with its reason.

@@ -182,15 +182,11 @@ Results
 Whole block at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` ran on the RTL of commit 24b409a, which has every port change, the pointer range
-checks, the long-prefix repair marks and the packed profile ports. It had the machine to itself
-except for two unit layouts and a small-build synthesis. Yosys took 2 h 4 min of wall time and
-7.0 GB, and the report 2 min 9 s and 5.5 GB. The unit line of the flops with generated names comes
-from the report script of commit 2b4dd4a, run again on the same netlist; every other line is the
-same in both runs. The RTL changes after 24b409a (the resets of the lookup and intake registers, the
-entry count parameter of the long-prefix array and a checker) have not been through a full-size
-run. They have been through the small build, whose worst setup slack is +550.7 ps on the same
-counter path (commit c1a57dd).
+``make synth`` ran on the RTL of commit 328e5ac, the RTL of this release, which adds the resets of
+the lookup and intake registers and the entry count parameter of the long-prefix array to the port
+changes, pointer range checks, repair marks and packed profile ports. It shared the machine with five
+unit layouts and a CI run on two cores, so Yosys took 2 h 52 min of wall time (9,383 s of CPU time)
+and 7.1 GB, and the report 2 min and 5.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -198,18 +194,18 @@ counter path (commit c1a57dd).
    * - Figure
      - Value
    * - Standard cells
-     - 1,396,511 (197,372.2 um2)
+     - 1,400,467 (197,760.3 um2)
    * - Macros
      - 3,337 (5,219,058.3 um2): 1,376 fakeram7_2048x39, 1,922 fakeregfile_128x64, 35
        fakeram7_128x64, 2 fakeram7_256x256, 2 fakeregfile_64x64
    * - Total area
-     - 5,416,430.6 um2
+     - 5,416,818.6 um2
    * - Worst setup slack at WC, 2,500 ps, before placement
-     - +583.3 ps, no negative slack
+     - +538.2 ps, no negative slack
 
-The worst path now runs from register to register, through the carry chain of the CSR block's
-64-bit result counter into ``results_q[63]``. The key counter's chain follows at +645.5 ps. No port
-path is among the worst endpoints.
+The worst path runs from register to register, through the carry chain of the CSR block's 64-bit
+result counter into ``results_q[63]``, and the key counter's chain follows at +544.5 ps. The same
+path had +583.3 ps in the run of commit 24b409a. No port path is among the worst endpoints.
 
 .. list-table::
    :header-rows: 1
@@ -219,60 +215,61 @@ path is among the worst endpoints.
      - Worst setup slack
    * - ``u_host_if`` (the CSR counters)
      - 13,121
-     - +583.3 ps
+     - +538.2 ps
    * - ``u_scrub``
      - 830
-     - +794.7 ps
+     - +747.7 ps
    * - ``u_route_lookup`` (trie, host table, long-prefix compare)
-     - 153,075
-     - +836.3 ps
+     - 165,239
+     - +782.9 ps
    * - ``u_route_engine``
      - 153,663
-     - +938.6 ps
+     - +816.4 ps
    * - ``u_nexthop``
-     - 7,483
-     - +975.7 ps
+     - 7,665
+     - +895.3 ps
    * - ``u_acl_walk``
-     - 20,253
-     - +979.9 ps
+     - 21,405
+     - +922.1 ps
    * - ``u_stats``
      - 303,204
-     - +1,030.2 ps
+     - +951.7 ps
    * - ``u_fabric``
      - 6,338
-     - +1,046.5 ps
-   * - ``u_acl_leaf``
-     - 34,405
-     - +1,216.9 ps
+     - +1,035.9 ps
    * - ``u_acl_cmd``
      - 2,188
-     - +1,286.9 ps
+     - +1,256.3 ps
+   * - ``u_acl_leaf``
+     - 42,773
+     - +1,258.0 ps
    * - ``u_key_intake``
-     - 2,539
-     - +1,346.6 ps
-   * - ``u_result_out``
-     - 1,272
-     - +1,550.6 ps
-   * - ``u_mem_inject``
-     - 2,176
-     - +1,566.5 ps
+     - 3,532
+     - +1,352.1 ps
    * - Flops with generated names
      - 44
-     - +1,644.3 ps
+     - +1,583.9 ps
+   * - ``u_result_out``
+     - 1,272
+     - +1,590.2 ps
+   * - ``u_mem_inject``
+     - 2,176
+     - +1,640.0 ps
    * - ``u_counter_exec``
      - 282
-     - +1,706.5 ps
+     - +1,694.8 ps
    * - ``u_reset_sync``
      - 6
      - +2,370.8 ps
 
-The macro inputs of every memory meet with at least +1,248.3 ps: the trie banks from +1,248.3 ps
-(level 8) to +1,391.2 ps (level 11), the 192-tile level-4 bank +1,264.5 ps, the trie root +1,351.6
-ps, the route result memory +1,364.7 ps, the host slot banks +1,297.7 ps or more, the long-prefix
-golden copy +1,506.8 ps, the ACL lanes +1,312.9 ps or more, the ACL levels +1,455.8 ps or more, the
-next-hop, group and member memories +1,451.9 ps or more, the allocator maps +1,787.7 ps or more, the
-result FIFO +2,143.2 ps and the 1,536- and 384-tile counter banks +2,026.5 ps. The report gives one
-line per memory and per unit.
+Five units have more register data pins than in the run of commit 24b409a (the route lookup
+165,239 against 153,075), which we have not traced. The macro inputs of every memory meet with at least
++1,206.2 ps: the trie banks from +1,206.2 ps (level 8) to +1,411.7 ps (level 11), the 192-tile
+level-4 bank +1,232.2 ps, the trie root +1,431.8 ps, the route result memory +1,321.6 ps, the host
+slot banks +1,287.5 ps or more, the long-prefix golden copy +1,550.8 ps, the ACL lanes +1,326.9 ps or
+more, the ACL levels +1,443.8 ps or more, the next-hop, group and member memories +1,451.7 ps or
+more, the allocator maps +1,814.3 ps or more, the result FIFO +2,143.2 ps and the 1,536- and 384-tile
+counter banks +2,026.5 ps. The report gives one line per memory and per unit.
 
 .. list-table::
    :header-rows: 1
@@ -281,13 +278,13 @@ line per memory and per unit.
      - Inputs to registers, depth
      - Registers to outputs, depth
    * - Key
-     - +1,771.4 ps, 5 (``s_key_axis_tvalid`` to ``credit_count_q``)
-     - +1,870.2 ps, 1
+     - +1,715.1 ps, 6 (``s_key_axis_tvalid`` to ``credit_count_q``)
+     - +1,856.0 ps, 1
    * - Result
-     - +1,550.6 ps, 9 (``m_result_axis_tready`` to ``head_q``)
+     - +1,590.2 ps, 9 (``m_result_axis_tready`` to ``head_q``)
      - +1,738.4 ps, 3
    * - Command
-     - +1,756.4 ps, 5 (``s_cmd_axis_tvalid`` to ``last_count_q``)
+     - +1,777.2 ps, 4 (``s_cmd_axis_tvalid`` to ``last_count_q``)
      - +1,844.2 ps, 2
    * - Completion
      - +1,690.3 ps, 6 (``m_cpl_axis_tready`` to ``reserved_q``)
@@ -303,6 +300,11 @@ No group has a path from an input to an output.
 
 Earlier whole-block runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on the RTL of commit 24b409a, before the register resets, met by +583.3 ps on the
+same counter path (1,396,511 cells, 3,337 macros), with every unit at +583.3 ps or more, every
+memory's macro inputs at +1,248.3 ps or more and every port group at +1,550.6 ps or more. Yosys took
+2 h 4 min and 7.0 GB there, with two unit layouts and a small-build synthesis beside it.
 
 ``make synth`` on the RTL of commit 9395878 met by +2.0 ps (1,392,602 cells). Its worst path
 started at the input port ``m_result_axis_tready`` (500 ps input delay) and ran through the carry
@@ -1049,20 +1051,113 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 0
      - 50 min, 5.5 GB
      - Passed
+   * - ``uaru_ecc_ram.acl_node``
+     - 328e5ac
+     - 3,697
+     - 3 fakeram7_256x32
+     - 4,796.2 um2, 31.1 %
+     - +1,145.4 ps, +1,605.6 ps
+     - +38.3 ps, +10.3 ps
+     - 0
+     - 190
+     - 18 min, 2.6 GB
+     - Passed
+   * - ``uaru_ecc_ram.acl_root``
+     - 328e5ac
+     - 4,382
+     - 2 fakeram7_128x64
+     - 3,944.1 um2, 31.8 %
+     - +1,141.0 ps, +1,606.8 ps
+     - +35.9 ps, +14.1 ps
+     - 0
+     - 271
+     - 22 min, 3.4 GB
+     - Passed. Its router was stopped by us once to free memory, and the wall time counts from its
+       restart
+   * - ``uaru_ecc_ram.route_result``
+     - 328e5ac
+     - 4,446
+     - 6 fakeram7_256x32
+     - 8,556.6 um2, 30.8 %
+     - +1,210.9 ps, +1,612.5 ps
+     - +43.2 ps, +18.2 ps
+     - 0
+     - 185
+     - 32 min, 4.0 GB
+     - Passed. Its router was stopped by us once to free memory, and the wall time counts from its
+       restart
+   * - ``uaru_ecc_ram.host_slot``
+     - 328e5ac
+     - 6,216
+     - 6 fakeram7_64x28
+     - 4,012.2 um2, 32.5 %
+     - +1,090.6 ps, +1,577.6 ps
+     - +34.0 ps, +22.2 ps
+     - 0
+     - 381
+     - 30 min, 3.2 GB
+     - Passed at the second attempt. The router of the first was killed by the kernel out of memory
+       at 2.7 GB, and the wall time counts from the restart
+   * - ``uaru_nexthop``
+     - 328e5ac
+     - 13,762
+     - 1 fakeram7_128x64, 2 fakeram7_2048x39
+     - 18,075.5 um2, 50.8 %
+     - +785.0 ps, +1,456.8 ps
+     - +30.7 ps, +10.3 ps
+     - 0
+     - 522
+     - 128 min, 6.8 GB
+     - Passed. The wall time includes about 30 minutes with its router held stopped while memory ran
+       short
+   * - ``uaru_key_intake``
+     - 328e5ac
+     - 18,696
+     - none
+     - 7,164.8 um2, 33.9 %
+     - +1,111.9 ps, +1,623.7 ps
+     - +27.5 ps, +26.5 ps
+     - 0
+     - 0
+     - 99 min, 6.7 GB
+     - Passed
 
 The first attempt of ``uaru_acl_cmd`` met hold with the estimated parasitics after global routing,
 so no buffer was inserted, and missed it by 0.2 ps at WC with the extracted ones. The flow now
 repairs hold to +20 ps (``HOLD_SLACK_MARGIN``), and the second attempt passed.
 
-18 of the 38 layout units have passed with the current SDC. These 20 have not been run with it:
-``uaru_ecc_ram.acl_node``, ``uaru_ecc_ram.route_result``, ``uaru_ecc_ram.acl_root``,
-``uaru_ecc_ram.host_slot``, ``uaru_ecc_ram.trie_root``, ``uaru_ecc_ram.trie_l4``,
-``uaru_ecc_ram.acl_lane``, ``uaru_ecc_ram.lp_golden``, ``uaru_buddy_alloc.l4``,
-``uaru_acl_walk_level.l8``, ``uaru_long_prefix_array.half``, ``uaru_counter_bank.rule``,
-``uaru_counter_bank.next_hop``, ``uaru_route_walk``, ``uaru_route_control``, ``uaru_error_log``,
-``uaru_maint_arbiter``, ``uaru_key_intake``, ``uaru_nexthop`` and ``uaru_host_if``. The last two
-failed both attempts of their round and have new core settings for their next run (see Flow
-setup and the router memory paragraphs below).
+The rows on commit 328e5ac ran the same steps split in two, the flow up to global routing
+(``grt``) and then ``finish``, so that the detailed router started only when enough memory was free.
+They shared the machine with the whole-block synthesis of the same commit, a CI run on two cores and
+up to four other layouts. Their wall time is the sum of both parts without the wait. The next-hop
+row includes about 30 minutes in which we held its router stopped while memory ran short.
+
+24 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
+tall core at 50 %, whose router peaked at 6.8 GB where the square core of its earlier attempts took
+more than 9 GB. These have not passed:
+
+- ``uaru_host_if``. Its run on the smaller core (30 %, pins on M4 to M7) met setup and hold after
+  global routing, with a clock slack of +875.0 ps in the estimate and no hold violation, in 1 h
+  10 min and 1.5 GB. We stopped its detailed router after an hour, at 12.3 GB and half of its first
+  iteration with 2,055 violations open, to free memory for the small units. It failed both attempts
+  of the round before, so it is a miss with these figures as its best.
+- ``uaru_long_prefix_array.half``. The kernel killed its detailed router out of memory at 7.3 GB,
+  beside the host interface's router and the synthesis. One attempt.
+- ``uaru_error_log``. The kernel killed the detailed router of its first attempt out of memory at
+  6.0 GB. Its second attempt met setup and hold after global routing (+646.9 ps clock slack in the
+  estimate), and we stopped it at the end of the working day in the second iteration of the
+  detailed router with 8,854 violations open.
+- ``uaru_buddy_alloc.l4`` and ``uaru_ecc_ram.trie_l4``, stopped by us at the end of the working day
+  in detailed routing with 201 and 479 violations open, and ``uaru_ecc_ram.trie_root``, stopped in
+  global routing.
+- Not run: ``uaru_acl_walk_level.l8``, ``uaru_ecc_ram.acl_lane``, ``uaru_route_walk``,
+  ``uaru_maint_arbiter``, ``uaru_ecc_ram.lp_golden``, ``uaru_counter_bank.rule``,
+  ``uaru_counter_bank.next_hop`` and ``uaru_route_control``.
+
+The detailed router needs more memory on the larger units than the die-area fit further below
+predicts. The routers of ``uaru_error_log`` and ``uaru_long_prefix_array.half`` held 6.0 GB and
+7.3 GB when the kernel killed them, so a unit of this size needs the machine to itself or one other
+small layout beside it.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
@@ -1312,8 +1407,11 @@ interface's die, but that part is inferred, not measured.
 
 So the host interface, whose core was sized for its pins, and the next-hop unit, whose core is
 square around tall macros, need more router memory than their cell counts suggest, and the fit
-predicts about 20 GB for the host interface as configured. The next attempts of these units place pins on more metal layers, so that the core
-can be smaller, and give the next-hop core a tall shape around its macros.
+predicts about 20 GB for the host interface as configured. Their next runs placed pins on more
+metal layers, so that the core could be smaller, and gave the next-hop core a tall shape around its
+macros. The next-hop router then peaked at 6.8 GB and passed, but the host interface's reached
+12.3 GB on a 132.7 um die, where the fit gives about 7.7 GB, so the fit does not hold for every
+unit.
 
 ``uaru_stats`` has 41,119 cells at the small build, 3 % above the 40,000 cells past which the
 requirements want a unit split or laid out at a reduced size. We laid it out as it is, neither split
@@ -1326,17 +1424,17 @@ on the next-hop unit, never ran.
 
 These units were not laid out to the end:
 
-- ``uaru_nexthop``, failed both attempts of the round before the SDC change, and its run with the
-  new SDC was stopped in detailed routing (see above).
-- ``uaru_host_if``, failed both attempts (see above). Its best figures are those after global
-  routing in its second attempt.
+- ``uaru_nexthop`` in this round. It failed both attempts of the round before the SDC change, and
+  its run with the new SDC was stopped in detailed routing (see above). It has since passed with
+  its tall core (Layouts with the current SDC).
+- ``uaru_host_if``, failed both attempts (see above). Its run on the smaller core is under Layouts
+  with the current SDC.
 - ``uaru_stats``, stopped by us in global routing, laid out as it was before the split.
 - The pieces of the section Layout units of the large units that are listed as not run under
   Layouts with the current SDC.
 - The check step (``syn/pnr_check.tcl``) for every unit above that was run and did not finish,
   because no run wrote a final database, parasitics or DRC report for it to read.
-- ``uaru_key_intake`` with the current SDC. The other five units that passed with the former SDC
-  have passed again with it.
+- Every unit that passed with the former SDC has passed again with the current one.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1591,9 +1689,7 @@ Not run
 
 - A layout of ``uaru_top`` as a whole, because the small build has 240,000 cells and the machine has
   24 GB. The units were laid out instead, and the glue in ``uaru_top`` was not.
-- The layouts listed as not run under "Layout of the units".
+- The layouts listed as not run under "Layouts with the current SDC".
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
-- ``make synth`` of the RTL after commit 24b409a, which adds the resets of the lookup and intake
-  registers and the entry count parameter of the long-prefix array.
 - ``make pnr`` as one run over the whole unit list with the gate-level part.

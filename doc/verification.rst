@@ -917,17 +917,24 @@ the lowest unit at 95.6 % line and 89.5 % branch.
 On commit 2b4dd4a, 232 tests, a clean-clone ``.ci/run`` ran ``make coverage`` with five workers
 beside three layouts, at a load average up to 30, and all 232 tests passed. It gave 99.6 % line
 (1,113 of 1,118 points) and 98.4 % branch (1,460 of 1,484) coverage over 139 simulations, with all 60
-cover points hit, in 3,978 s of wall time and 7,833 s of user CPU time. These are the figures that
-the README gives. In the same run every mutant row passed, and the proofs passed except the
+cover points hit, in 3,978 s of wall time and 7,833 s of user CPU time. In the same run every mutant row passed, and the proofs passed except the
 result-path order proof, which timed out at its 900 s limit. Run alone on the same RTL it passed
 with 152 s of CPU time.
 
-No figure in this note comes from a later commit. The RTL, the proofs and the mutant table are
-unchanged since 2b4dd4a. The suite has changed in the helper code of the result port test (commit
-328e5ac), in the top-level tests of specification rules (``test_top_spec_checks``,
-``test_top_spec_tables``, ``test_top_spec_regs`` and ``test_top_spec_order``) and in the model's
-tie of ACL rules on the slot, which have been collected but not run for these figures. The four
-cases of ``test_top_spec_order`` have passed one at a time at the small build.
+On commit 328e5ac, 232 tests, a clean-clone ``.ci/run`` under ``taskset -c 0,1`` ran every target
+one after another, while a whole-block synthesis and layouts held the other six cores. All 232
+tests passed on the coverage builds with two workers, with the same coverage as on commit 2b4dd4a
+(99.6 % line, 98.4 % branch, 60 of 60 cover points) in 4,964 s of wall time and 7,499 s of user CPU
+time. The proofs passed in 346 s, elab in 173 s, lint in 424 s and the 37 mutant rows in 1,846 s,
+so the whole run took 7,597 s. These are the figures that the README gives.
+
+On commit d901778, the tests of this note with 254 collected, a clean clone ran ``make test`` with
+two workers on two cores, and 253 tests passed and ``test_spec_regs[regs_bad_command_irq_cycle]``
+failed as expected (README known issues), in 3,996 s. The ten mutant rows whose tests changed
+after commit 328e5ac (M13, M31, M35, M36, M38, M39, M40, M43, M44 and M46) then passed again, eight
+killed and M36 and M40 proved equivalent, in 1,224 s. Coverage, lint, elab, the proofs and the
+other mutant rows were not run on that commit. The RTL, the checkers, the proofs and the mutant
+table are the same as on commit 328e5ac.
 
 Proofs and mutants
 ------------------
@@ -938,6 +945,7 @@ in one run of ``make formal``, whose commit it does not record. In that run ever
 prove tasks hold unbounded, the bounded task found no failure in 30 cycles, and the cover tasks
 reached all their covers. The later runs were made on clean clones:
 
+- On commit 328e5ac, in the 2-core ``.ci/run`` above, all twelve tasks passed in 346 s.
 - On commit 2b4dd4a, in ``.ci/run`` beside three layouts, eleven tasks passed and
   ``result_path.order`` timed out at its 900 s limit. Run alone on the same RTL it passed with 152 s
   of CPU time.
@@ -978,7 +986,7 @@ whose place M50 was drawn. The table records 35 mutants killed, while M36 and M4
 proved equivalent by their ``eqy`` runs. On commit 56bf73a all 37 were run again with one copy at a
 time: 35 killed and M36 and M40 proved equivalent. The builds of M46, M47 and M49 were killed out of
 memory by a layout beside them and counted as build errors, so those three and M50, whose run was
-cut off, were run again and killed. In the clean-clone ``.ci/run`` of commit 2b4dd4a every row
+cut off, were run again and killed. In the clean-clone ``.ci/run`` of commits 2b4dd4a and 328e5ac every row
 passed again, without the runs of the named tests on the unchanged RTL, which ``make ci`` leaves to
 the suite. The mutation note describes the method and the runs.
 

@@ -109,16 +109,16 @@ All figures below come from the runs of this release unless the row says otherwi
 | Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), no TABLE_FULL, 489 cuckoo moves, 98.0 clocks per insert on average, worst 263 | `make hostfill` (`test_fill_64k`) |
 | Host insert time at 50 % load, full size, last 1,024 inserts to 49,152 routes | use case 2 averages at most 1,600 clocks per update | 99.5 clocks average, worst 167, one move | `make hostfill` (`test_near_full`) |
 | Host insert time at 90 % load, full size, last 1,024 inserts to 88,474 routes | use case 2 averages at most 1,600 clocks per update | 336.7 clocks average, worst 2,407 (49 bucket reads), 691 moves, no TABLE_FULL | `make hostfill` (`test_near_full`) |
-| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +583.3 ps at WC, 1,396,511 cells and 3,337 macros (RTL of commit 24b409a; the later register resets and the long-prefix array parameter are not in it, see Known issues) | `make synth` |
-| Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +583.3 ps or more (the host interface's CSR counters; every other unit +794.7 ps or more); every memory's macro inputs +1,248.3 ps or more; every port group +1,550.6 ps or more | `make synth` |
-| Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit c1a57dd (710,528 cells), and before on that of 80ff6c4 | `make pnr` (last step before `make gate`) |
+| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +538.2 ps at WC, 1,400,467 cells and 3,337 macros, on the RTL of commit 328e5ac, the same RTL as every later commit | `make synth` |
+| Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +538.2 ps or more (the host interface's CSR counters; every other unit +747.7 ps or more); every memory's macro inputs +1,206.2 ps or more; every port group +1,590.2 ps or more (commit 328e5ac) | `make synth` |
+| Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit c1a57dd (710,528 cells), whose RTL is the current RTL, and before on that of 80ff6c4 | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit c1a57dd (710,528 cells): 300 keys of both families and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; also passed on the netlists of 80ff6c4 and 61f348a. The unknown `tvalid` of the 9395878 netlist was traced to a false unknown of four-state simulation (see Known issues) | `make gate` |
-| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 18 of the 38 layout units passed with the current SDC (worst setup +310.4 ps, `uaru_trie_level.l2` at WC; worst hold +4.1 ps, `uaru_long_prefix_select` at WC; no DRC violation); 20 not yet run with it, among them `uaru_nexthop` and `uaru_host_if`, which failed both attempts of their round (best for the host interface: +930.3 ps setup and no hold violation after global routing, then the detailed router killed out of memory at 14.3 GB) and now have smaller cores; see `doc/synthesis.rst` | `make pnr PNR_UNITS=...` |
-| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,113 of 1,118) and 98.4 % branch (1,460 of 1,484) over 139 simulations of the 232 tests, all passed; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more (commit 2b4dd4a) | `make coverage` (in `.ci/run`) |
-| Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included | `make coverage` (in `.ci/run`) |
-| CI wall time on 8 cores, clean clone | about 30 min | the landing CI run of commit 24b409a (227 tests) passed `.ci/run` in 1,767 s on a clean clone, on a machine whose core count was not recorded. Before it, on commit 56bf73a, the targets of `make ci` ran one by one beside layouts: proofs 577 s, the suite on the coverage builds 3,880 s with three workers, mutants 4,608 s with one copy at a time. A clean-clone `.ci/run` of commit 2b4dd4a beside three layouts (load average up to 30) took 1 h 6 min: coverage (232 tests passed), mutants (all 37 rows passed), lint and elab passed, and 11 of the 12 proofs passed while the order proof timed out at 900 s (see Known issues) | `.ci/run` |
-| CI wall time on 2 cores, clean clone | below 120 min | not measured to the end. Last run (commit 4e9b13f, load average 6 to 21): proofs 252 s, elab 92 s and lint 276 s, then the suite passed 24 of its 202 tests in 83 min and was stopped at 92 min of `make ci`, its coverage builds taking 12 to 37 min each. An earlier run passed the proofs in 154 s, elab in 73 s and lint in 251 s and ran 200 of the 202 suite tests in 70 min before a looping unit test (since fixed) held it | `taskset -c 0,1 .ci/run` |
-| CPU time of the CI steps | as low as the checks allow | lint 124 s, elab 71 s, proofs 368 s, the suite on coverage builds 5,652 s at `-Os` (before the `-O1` change), a mutant about 31 s; the rest is in `doc/verification.rst` (measured on a shared machine on earlier RTL, before the suite grew to 211 tests, and not measured again) | `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` |
+| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 24 of the 38 layout units passed with the current SDC, `uaru_nexthop` and `uaru_key_intake` among them (worst setup +310.4 ps, `uaru_trie_level.l2` at WC; worst hold +4.1 ps, `uaru_long_prefix_select` at WC; no DRC violation). 14 have not passed: `uaru_host_if` met setup and hold after global routing and its detailed router was stopped at 12.3 GB, and the others were killed out of memory, stopped or not run; see `doc/synthesis.rst` | `make pnr PNR_UNITS=...` |
+| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,113 of 1,118) and 98.4 % branch (1,460 of 1,484) over 139 simulations of the 232 tests of commit 328e5ac, all passed; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more. The 22 tests added since passed in `make test` on commit d901778 (253 passed and the one expected failure failed), outside this figure | `make coverage` (in `.ci/run`) |
+| Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included (commit 328e5ac) | `make coverage` (in `.ci/run`) |
+| CI wall time on 8 cores, clean clone | about 30 min | the landing CI run of commit 328e5ac (232 tests) passed `.ci/run` in 1,907 s, and that of 24b409a (227 tests) in 1,767 s, on a machine whose core count was not recorded. A clean-clone `.ci/run` of commit 2b4dd4a beside three layouts (load average up to 30) took 1 h 6 min, and its order proof timed out (see Known issues) | `.ci/run` |
+| CI wall time on 2 cores, clean clone | below 120 min | 7,597 s (126.6 min), over the limit: `.ci/run` of commit 328e5ac (232 tests) under `taskset -c 0,1`, with the other six cores running a whole-block synthesis and layouts, passed every step, proofs 346 s, elab 173 s beside lint 424 s, the suite on the coverage builds 4,964 s, mutants 1,846 s (see Known issues) | `taskset -c 0,1 .ci/run` |
+| CPU time of the CI steps | as low as the checks allow | proofs 399 s, elab 90 s, lint 315 s, the suite on the coverage builds 7,746 s, the 37 mutant rows 3,676 s (user and system CPU of the 2-core `.ci/run` of commit 328e5ac) | `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` |
 
 The host table figures count clocks from the route engine's acceptance of a ROUTE_ADD to its done
 pulse, in the engine's own testbench, whose emulated fabric gives one bubble in eight clocks while a
@@ -130,34 +130,29 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 
 ## Known issues
 
-- The last whole-block `make synth` ran on the RTL of commit 24b409a (+583.3 ps). The resets of the
-  lookup and intake registers and the entry count parameter of the long-prefix array came after it
-  and have been through the small build only (+550.7 ps from the flow's `synth` step of the small
-  build and `syn/synth_report.tcl`, commit c1a57dd). Timing after placement
-  of the full-size block has not been run.
+- Timing after placement of the full-size block has not been run. `make synth` times it before
+  placement only (+538.2 ps), and the units are laid out one by one at the small build.
 - `m_result_axis_tready` still passes 9 cells (the pop, the load choice, fanout buffers and the
-  enable multiplexers of the result FIFO's head registers) before its first register, at +1,550.6 ps
+  enable multiplexers of the result FIFO's head registers) before its first register, at +1,590.2 ps
   before placement. A version that builds the next head state for both pop cases from registers and
   lets the pop choose last was proved equal to the RTL and passed the tests, but an ASAP7 mapping of
   it gave the same 7-cell chain and 3 % more area, so it was not kept. Only a skid register on the
   port would shorten the path further, and it would add a clock to the latency L.
-- `make pnr` has not passed. 18 of the 38 layout units have passed with the current SDC, and 20
-  have not been run with it. `uaru_nexthop` and `uaru_host_if` failed both attempts of their round:
-  the next-hop unit first at the resizer's buffer limit in hold repair and then with its detailed
-  router killed out of memory at 9.2 GB, and the host interface first at the buffer limit in the
-  clock tree step (the former SDC's fixed 100 ps port latency) and then, with the current SDC, with
-  setup (+930.3 ps) and hold met after global routing and its detailed router killed out of memory
-  at 14.3 GB. A next-hop run with the current SDC met setup (+735.5 ps) and hold after global
-  routing and was stopped in detailed routing at 10.2 GB. The router's memory grows with the die
-  area (about 27 MB per routing window of a quarter of the die), and both dies were large, one for
-  its 7,426 pins and one square around tall macros. Their cores are now smaller (pins on M4 to M7
-  for the pin-heavy units, a tall next-hop core), which pin placement fits, and no layout has run
-  with it yet. The six units above 40,000 cells are laid out as sub-module units; the host table
-  as one of its eight slot banks and the long-prefix array at half its entries
-  (`uaru_long_prefix_array.half`, 24,903 cells), so every piece is below 40,000 cells. The logic of
-  the parents outside their sub-modules (about 32,000 cells in all, the host table's slot compares
-  among them) has no layout, and a bank and the level logic that reads it are separate pieces, so
-  the path between them is checked against the port budget on each side and not as a whole.
+- `make pnr` has not passed. 24 of the 38 layout units have passed with the current SDC and 14 have
+  not: `uaru_host_if`, `uaru_long_prefix_array.half` and `uaru_error_log` (detailed routers killed
+  out of memory or stopped), `uaru_buddy_alloc.l4`, `uaru_ecc_ram.trie_l4` and
+  `uaru_ecc_ram.trie_root` (stopped at the end of the day), and eight units not yet run (see
+  `doc/synthesis.rst`). The host interface is a miss: it failed both attempts of its round, and its
+  run on the smaller core met setup and hold after global routing (+875.0 ps estimated) before we
+  stopped its detailed router after an hour at 12.3 GB, half way through its first iteration. The
+  detailed router needs more memory than its die area predicts on the larger units (6.0 GB to 7.3 GB
+  on units of 20,000 to 25,000 cells), so these layouts need the machine to themselves or in pairs.
+  The six units above 40,000 cells are laid out as sub-module units, the host table as one of its
+  eight slot banks and the long-prefix array at half its entries (`uaru_long_prefix_array.half`,
+  24,903 cells), so every piece is below 40,000 cells. The logic of the parents outside their
+  sub-modules (about 32,000 cells in all, the host table's slot compares among them) has no layout,
+  and a bank and the level logic that reads it are separate pieces, so the path between them is
+  checked against the port budget on each side and not as a whole.
 - A four-state simulation of a synthesized netlist can read a false unknown where ABC shares logic
   between a memory's maintenance address and a lookup address built from flops that hold X. The
   netlist of commit 9395878 failed `make gate` that way (traced and proved, CR-11). The lookup and
@@ -186,13 +181,12 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   with 152 s of CPU time in 3 min 26 s.
 - Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
   them.
-- CI on 2 cores has not been measured to its end, and on a loaded machine it would not fit in 120
-  minutes. The last clean-clone `.ci/run` under `taskset -c 0,1`, at a load average of 6 to 21,
-  passed the proofs (252 s), elab (92 s) and lint (276 s), and then the suite on the coverage builds
-  passed 24 of its 202 tests in 83 minutes, because each coverage build took 12 to 37 minutes
-  there. We stopped it at 92 minutes of `make ci`. An earlier run on a quieter machine ran 200 of the
-  202 tests in 70 minutes. The suite now has a per-test wall-clock limit, so a test that loops fails
-  after 30 minutes past its build (an hour on the full-size build) instead of holding CI.
+- CI on 2 cores does not fit in 120 minutes. A clean-clone `.ci/run` of commit 328e5ac under
+  `taskset -c 0,1` passed every step but took 7,597 s (126.6 min), while a whole-block synthesis and
+  layouts ran on the other six cores. The suite on the coverage builds took 4,964 s of it and the
+  mutants 1,846 s, and the suite has grown by 22 tests since. On the machine that ran the landing CI
+  `.ci/run` takes about 32 minutes. The suite has a per-test wall-clock limit, so a test that loops
+  fails after 30 minutes past its build (an hour on the full-size build) instead of holding CI.
 - IRQ_STATUS bit 3 is set one cycle after the edge that hands over the last beat of a BAD_COMMAND
   completion, and `irq` rises with it, where the interface specification sets the bit when that
   beat is handed over. A read with its AR handshake in the handover cycle returns 0. The bit is never
