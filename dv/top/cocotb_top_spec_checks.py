@@ -6,7 +6,7 @@ from cocotb.triggers import RisingEdge
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv, ready_random
 from pin_access import EdgeLog
-from review_support import AimedKeys, Traffic, check_counters, errlog_head, ipv4, key_to, read_word, stall_phases
+from review_support import AimedKeys, Traffic, check_counters, double_error, errlog_head, ipv4, key_to, read_word, stall_phases
 from uaru_model import (
     Key,
     acl_node,
@@ -18,13 +18,11 @@ from uaru_model import (
     ecmp_member,
     host_buckets,
     mem_read,
-    mem_write,
     nh_write,
     profile_word,
     route_add,
     route_del,
     route_mod,
-    secded,
     sync,
 )
 from uaru_model.acl import F_DST_ADDR, F_SRC_ADDR, AclAction, AclRoot, AclRule, acl_internal, acl_leaf
@@ -60,7 +58,6 @@ from uaru_model.consts import (
     ST_OK,
     STATUS_CMD_BUSY,
     STATUS_CPL_STALLED,
-    mem_data_bits,
 )
 from uaru_model.hostlp import host_slot
 
@@ -562,12 +559,6 @@ REGIONS = {
 }
 CLASS_ROUTE, CLASS_BYPASS, CLASS_DENY, CLASS_BAD_REDIRECT, CLASS_REDIRECT = range(5)
 TCP, UDP = 6, 17
-
-
-def double_error(mem, addr, data):
-    """MEM_WRITE of data with two data bits flipped under the check bits of the clean data."""
-    width = mem_data_bits(mem)
-    return mem_write(mem, addr, data ^ 0b11, check=secded.encode(data, width), encode=False)
 
 
 def leaf_table(table, rules):

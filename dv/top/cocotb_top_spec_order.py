@@ -4,11 +4,11 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from builder import Route, TableLoader, colliding_host_addresses, random_next_hop
-from cocotb_top_spec_tables import double_error, read_log, train
+from cocotb_top_spec_tables import read_log, train
 from cocotb_top_unit_faults import holders, read_buckets
 from env import UaruEnv
 from pin_access import EdgeLog, PinCsr
-from review_support import AimedKeys, PlantedModel, Traffic, check_counters, find_trie_node, ipv4, key_to, node_fields, read_word
+from review_support import AimedKeys, PlantedModel, Traffic, check_counters, double_error, find_trie_node, ipv4, key_to, node_fields, read_word
 from review_support import stall_phases
 from uaru_model import acl_root, host_buckets, malformed, mem_read, nh_write, profile_word, route_add, route_del, route_mod, sync
 from uaru_model.acl import AclAction, AclRoot, acl_leaf

@@ -4,8 +4,8 @@ from cocotbext.axi import AxiProt
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv, ready_random
 from pin_access import EdgeLog, PinCsr
-from review_support import errlog_entry, ipv4, key_to, stall_phases
-from uaru_model import malformed, mem_inject, mem_read, mem_write, nh_write, profile_word, secded, sync
+from review_support import double_error, errlog_entry, ipv4, key_to, stall_phases
+from uaru_model import malformed, mem_inject, mem_read, nh_write, profile_word, sync
 from uaru_model.consts import (
     CSR_ALLOC_FREE_BASE,
     CSR_CONFIG,
@@ -38,7 +38,6 @@ from uaru_model.consts import (
     ST_BAD_COMMAND,
     ST_OK,
     VERSION_VALUE,
-    mem_data_bits,
 )
 
 OKAY, SLVERR = 0, 2
@@ -93,10 +92,6 @@ async def finish(env):
     await env.drain()
     await env.check_counters()
     env.finish()
-
-
-def double_error(mem, addr, data):
-    return mem_write(mem, addr, data ^ 0b11, check=secded.encode(data, mem_data_bits(mem)), encode=False)
 
 
 # UNMAPPED AND READ-ONLY

@@ -2,16 +2,13 @@ import cocotb
 
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv
-from review_support import PlantedModel, errlog_entry, ipv4, key_to, read_word
-from uaru_model import ecmp_group, ecmp_group_entry, ecmp_member, mem_write, profile_word, secded
+from review_support import PlantedModel, double_error, errlog_head, ipv4, key_to, read_word
+from uaru_model import ecmp_group, ecmp_group_entry, ecmp_member, mem_write, profile_word
 from uaru_model.acl import F_DST_ADDR, AclAction, AclRoot, AclRule, acl_internal, acl_leaf, slot_lane
 from uaru_model.codec import acl_node, acl_root, acl_rule
 from uaru_model.consts import (
     CSR_CONTROL,
     CSR_ECC_UNCORRECTABLE,
-    CSR_ERRLOG_ENTRY0,
-    CSR_ERRLOG_ENTRY1,
-    CSR_ERRLOG_STATUS,
     FAMILY_IPV4,
     FAMILY_IPV6,
     KIND_ECMP,
@@ -29,7 +26,6 @@ from uaru_model.consts import (
     SRC_TRIE,
     ST_BAD_COMMAND,
     ST_OK,
-    mem_data_bits,
 )
 from uaru_model.hostlp import MEM_LP_ARRAY, host_buckets, host_slot, host_slot_mem, lp_entry
 
@@ -75,11 +71,6 @@ async def send_and_check(env, keys):
 def outcomes(records):
     """(status, source, next hop, match length) of each record."""
     return [(r.result.status, r.result.source, r.result.next_hop, r.result.match_len) for r in records]
-
-
-def double_error(mem, addr, data):
-    """MEM_WRITE of data with two data bits flipped under the check bits of the clean data."""
-    return mem_write(mem, addr, data ^ 0b11, check=secded.encode(data, mem_data_bits(mem)), encode=False)
 
 
 async def finish(env):
@@ -469,11 +460,9 @@ class ErrorKeys:
 
 async def read_log(env):
     """(ERRLOG_STATUS, shown entry) and then ERRLOG_CLEAR."""
-    status = await env.csr_read(CSR_ERRLOG_STATUS)
-    low = await env.csr_read(CSR_ERRLOG_ENTRY0)
-    high = await env.csr_read(CSR_ERRLOG_ENTRY1)
+    status, entry = await errlog_head(env)
     assert await env.csr_write(CSR_CONTROL, 1) == 0
-    return status, errlog_entry(low, high)
+    return status, entry
 
 
 async def train(env, keys):

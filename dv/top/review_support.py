@@ -102,6 +102,11 @@ async def write_word(env, mem, addr, data, check=0, encode=True, tag=0x6100):
     return await env.command(mem_write(mem, addr, data, check=check, encode=encode, tag=tag))
 
 
+def double_error(mem, addr, data):
+    """MEM_WRITE of data with two data bits flipped under the check bits of the clean data."""
+    return mem_write(mem, addr, data ^ 0b11, check=secded.encode(data, mem_data_bits(mem)), encode=False)
+
+
 def flip_bits(value, positions):
     for position in positions:
         value ^= 1 << position
