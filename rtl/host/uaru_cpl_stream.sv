@@ -167,14 +167,17 @@ module uaru_cpl_stream
   assign m_cpl_axis_tdata  = out_data_q;
 
   // STATUS PULSES
+  // The bad-command pulse is the handover itself, so that IRQ_STATUS bit 3 is
+  // set by the edge that moves the beat. The output register holds the bad
+  // flag only with a valid last beat, so the port's ready is the one gate.
+  assign cpl_csr_bad_sent  = out_bad_q && m_cpl_axis_tready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_csr_sent     <= 1'b0;
-      cpl_csr_bad_sent <= 1'b0;
-      cpl_csr_stalled  <= 1'b0;
+      cpl_csr_sent    <= 1'b0;
+      cpl_csr_stalled <= 1'b0;
     end else begin
       if (cpl_csr_sent || port_end) cpl_csr_sent <= port_end;
-      if (cpl_csr_bad_sent || port_end) cpl_csr_bad_sent <= port_end && out_bad_q;
       if (cpl_csr_stalled != (m_cpl_axis_tvalid && !m_cpl_axis_tready)) begin
         cpl_csr_stalled <= m_cpl_axis_tvalid && !m_cpl_axis_tready;
       end

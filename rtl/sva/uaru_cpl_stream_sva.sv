@@ -31,6 +31,8 @@ module uaru_cpl_stream_sva
     input logic                         port_fire,
     input logic                         port_end,
     input logic                         cpl_csr_sent,
+    input logic                         out_bad_q,
+    input logic                         cpl_csr_bad_sent,
     input logic        [QueueDepth-1:0] retired_q,
     input logic        [      PtrW-1:0] write_ptr_q
 );
@@ -91,6 +93,10 @@ module uaru_cpl_stream_sva
   assert property (@(posedge clk) disable iff (!rst_n) port_end |=> cpl_csr_sent);
   assert property (@(posedge clk) disable iff (!rst_n) !port_end |=> !cpl_csr_sent);
 
+  // The bad flag rides only on a valid last beat, so its pulse is the handover
+  assert property (@(posedge clk) disable iff (!rst_n) out_bad_q |-> m_cpl_axis_tvalid && m_cpl_axis_tlast);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_csr_bad_sent == (port_end && out_bad_q));
+
   // RETIREMENT FLAG
   // A flag cleared means its entry holds a pushed wait sequence.
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : gen_retired
@@ -134,6 +140,8 @@ bind uaru_cpl_stream uaru_cpl_stream_sva #(
     .port_fire           (port_fire),
     .port_end            (port_end),
     .cpl_csr_sent        (cpl_csr_sent),
+    .out_bad_q           (out_bad_q),
+    .cpl_csr_bad_sent    (cpl_csr_bad_sent),
     .retired_q           (retired_q),
     .write_ptr_q         (write_ptr_q)
 );

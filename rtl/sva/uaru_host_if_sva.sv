@@ -37,7 +37,8 @@ module uaru_host_if_sva
     input logic                      route_host_cmd_ready,
     input logic                      fabric_init_done,
     input logic                      parser_csr_cmd_received,
-    input logic                      cpl_csr_sent
+    input logic                      cpl_csr_sent,
+    input logic       [         3:0] csr_irq_status
 );
 
   // Lint sees the reset as both synchronous and asynchronous once it
@@ -45,9 +46,18 @@ module uaru_host_if_sva
   /* verilator lint_off SYNCASYNCNET */
   localparam int unsigned OutstandingW = 8;
 
-  logic [OutstandingW-1:0] outstanding_q;
-  logic                    cmd_end;
-  logic                    cpl_end;
+  localparam int unsigned IrqBadCommand = 3;
+
+  logic        [OutstandingW-1:0] outstanding_q;
+  logic                           cmd_end;
+  logic                           cpl_end;
+  logic                           cpl_first_q;
+  cmd_status_e                    cpl_status_q;
+  cmd_status_e                    cpl_status;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cpl_header_t                    cpl_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           bad_end;
 
   // COMMAND STREAM
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,6 +143,29 @@ module uaru_host_if_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     s_csr_axil_rresp != 2'b01 && s_csr_axil_rresp != 2'b11);
 
+  // BAD-COMMAND INTERRUPT
+  // The status sits in the first beat of a completion.
+  assign cpl_header = cpl_header_t'(m_cpl_axis_tdata);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cpl_first_q <= 1'b1;
+    else if (m_cpl_axis_tvalid && m_cpl_axis_tready) cpl_first_q <= m_cpl_axis_tlast;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cpl_status_q <= ST_OK;
+    else if (m_cpl_axis_tvalid && m_cpl_axis_tready && cpl_first_q)
+      cpl_status_q <= cpl_header.status;
+  end
+
+  assign cpl_status = cpl_first_q ? cpl_header.status : cpl_status_q;
+  assign bad_end = cpl_end && cpl_status == ST_BAD_COMMAND;
+
+  // IRQ_STATUS bit 3 is set by the edge that hands over the last beat, and only by it
+  assert property (@(posedge clk) disable iff (!rst_n) bad_end |=> csr_irq_status[IrqBadCommand]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !bad_end && !csr_irq_status[IrqBadCommand] |=> !csr_irq_status[IrqBadCommand]);
+
   // MAINTENANCE REQUEST
   assert property (@(posedge clk) disable iff (!rst_n)
     host_fabric_req_valid && !fabric_host_req_ready |=> host_fabric_req_valid &&
@@ -191,5 +224,6 @@ bind uaru_host_if uaru_host_if_sva u_host_if_sva (
     .route_host_cmd_ready   (route_host_cmd_ready),
     .fabric_init_done       (fabric_init_done),
     .parser_csr_cmd_received(parser_csr_cmd_received),
-    .cpl_csr_sent           (cpl_csr_sent)
+    .cpl_csr_sent           (cpl_csr_sent),
+    .csr_irq_status         (u_csr_block.irq_status_q)
 );
