@@ -163,11 +163,17 @@ PNR_UNITS = uaru_init_engine uaru_long_prefix_repair uaru_counter_exec uaru_long
   uaru_counter_bank.rule uaru_counter_bank.next_hop uaru_route_control uaru_error_log uaru_host_if \
   uaru_long_prefix_array.half
 
+# The whole block at full size unless SYNTH_SIZE and SYNTH_UNIT name a smaller build
+SYNTH_SIZE ?= full
+SYNTH_UNIT ?= uaru_top
+SYNTH_REPORT = build/syn/synth_$(SYNTH_SIZE)$(if $(filter-out uaru_top,$(SYNTH_UNIT)),_$(SYNTH_UNIT))_report.txt
+
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
-	$(ORFS) UARU_SIZE=full synth
-	$(ORFS) UARU_SIZE=full run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=synth_report
-	cat build/syn/synth_full_report.txt
+	$(ORFS) UARU_SIZE=$(SYNTH_SIZE) UARU_UNIT=$(SYNTH_UNIT) synth
+	$(ORFS) UARU_SIZE=$(SYNTH_SIZE) UARU_UNIT=$(SYNTH_UNIT) run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl \
+	  RUN_LOG_NAME_STEM=synth_report
+	cat $(SYNTH_REPORT)
 
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow"; exit 1; }

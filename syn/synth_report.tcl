@@ -65,7 +65,7 @@ report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_coun
 # The worst path into each group below, so that the paths the review named are
 # reported even when another path is worse. A group that matches no pin is
 # written as missing, which the reader must treat as not measured.
-proc report_group { title pattern } {
+proc report_group { title pattern { from_port "" } } {
   global report_file
   set pins [get_pins -quiet $pattern]
   set out [open $report_file a]
@@ -74,9 +74,22 @@ proc report_group { title pattern } {
     close $out
     return
   }
-  puts $out [format "\n%s (%d endpoints)" $title [llength $pins]]
+  if { $from_port eq "" } {
+    puts $out [format "\n%s (%d endpoints)" $title [llength $pins]]
+    close $out
+    report_checks -path_delay max -corner WC -to $pins -group_path_count 1 \
+      -fields {fanout cap slew} -digits 1 >> $report_file
+    return
+  }
+  set from [get_ports -quiet $from_port]
+  if { [llength $from] == 0 } {
+    puts $out "\n$title: MISSING, no port $from_port"
+    close $out
+    return
+  }
+  puts $out [format "\n%s (%d endpoints, from %s)" $title [llength $pins] $from_port]
   close $out
-  report_checks -path_delay max -corner WC -to $pins -group_path_count 1 \
+  report_checks -path_delay max -corner WC -from $from -to $pins -group_path_count 1 \
     -fields {fanout cap slew} -digits 1 >> $report_file
 }
 
@@ -87,6 +100,7 @@ report_group "Route result macro inputs" {*u_result_ram.u_sram.*/*_in*}
 report_group "Perform decision registers" {*maint_hit_s0*/D}
 report_group "Error log" {*u_error_log.*/D}
 report_group "Buddy allocators" {*g_alloc*/D}
+report_group "Interrupt status from the completion ready" {*irq_status_q*/D} m_cpl_axis_tready
 
 # SLACK BY MEMORY AND BY UNIT
 # The worst setup slack at WC into the macro inputs of each memory, and into the
@@ -168,7 +182,9 @@ close $out
 # end is a port of the wrong kind is skipped. The depth counts every cell
 # between the launch and the capture point, buffers and inverters included.
 # A port in no group fails the script, and so does a group with inputs but no
-# timed path from them or with outputs but no timed path to them.
+# timed path from them or with outputs but no timed path to them. The host
+# interface's layout unit carries four of the groups, and there its other ports
+# are unit boundaries and not reported.
 set port_groups {
   key        s_key_axis_
   result     m_result_axis_
@@ -245,10 +261,14 @@ proc path_text { from to title } {
 set port_errors {}
 set out [open $report_file a]
 puts $out "\nPort groups, worst setup path at WC"
-if { $::env(DESIGN_NAME) ne "uaru_top" } {
-  puts $out "The port groups are reported for uaru_top only."
+set unit_groups(uaru_top) {key result command completion CSR interrupt}
+set unit_groups(uaru_host_if) {command completion CSR interrupt}
+if { ![info exists unit_groups($::env(DESIGN_NAME))] } {
+  puts $out "The port groups are reported for uaru_top and uaru_host_if only."
   close $out
 } else {
+  set is_top [expr { $::env(DESIGN_NAME) eq "uaru_top" }]
+  set reported $unit_groups($::env(DESIGN_NAME))
   array set group_inputs {}
   array set group_outputs {}
   foreach port [get_ports *] {
@@ -257,8 +277,10 @@ if { $::env(DESIGN_NAME) ne "uaru_top" } {
       continue
     }
     set group [port_group_of $name]
-    if { $group eq "" } {
-      lappend port_errors "port $name matches no group"
+    if { $group eq "" || [lsearch -exact $reported $group] < 0 } {
+      if { $is_top } {
+        lappend port_errors "port $name matches no group"
+      }
       continue
     }
     if { [get_property $port direction] eq "input" } {
@@ -270,6 +292,9 @@ if { $::env(DESIGN_NAME) ne "uaru_top" } {
 
   set core_clock [get_clocks clk]
   foreach { group prefix } $port_groups {
+    if { [lsearch -exact $reported $group] < 0 } {
+      continue
+    }
     set inputs {}
     set outputs {}
     if { [info exists group_inputs($group)] } {
