@@ -9,8 +9,9 @@ fixed plan added DR-13 to DR-17. DR-18 to DR-20 came from reviews of the RTL, an
 from building the scrubber, the long-prefix engine, the leaf matcher and the route-update dispatch.
 CR-01 and CR-02 came from a code review of the first RTL and restate DR-19 and DR-20. CR-03 to
 CR-08 came from a code review of the feature-complete block, CR-09 from closing the long-prefix
-repair rule, CR-10 and CR-11 from the synthesized netlist, and CR-12 and CR-13 from a review of the
-interface specification for places where requests meet. This note keeps the result.
+repair rule, CR-10 and CR-11 from the synthesized netlist, CR-12 and CR-13 from a review of the
+interface specification for places where requests meet, and CR-14 and CR-15 from the output register
+of the completion port and the layout of the host interface. This note keeps the result.
 The fixes are those of the specification (the interface specification and the architecture note),
 and the last column names the test or run that covers each one, or says plainly that there is none.
 A run outside CI is marked as such in its row.
@@ -450,6 +451,28 @@ Findings
        ``STATUS.CMD_BUSY`` is clear, so a write takes effect from the next command on.
      - ``test_csr_limits_held_during_command`` (``dv/unit/host``) and the route engine checker's
        assertion that both limits are stable while a command runs.
+   * - CR-14
+     - A BAD_COMMAND completion waits in the completion port's output register with ``tready`` low.
+       Software raises ``tready``, and the edge that hands over the beat is edge h. IRQ_STATUS bit 3
+       and ``irq`` rose at edge h + 1, because the pulse was registered after the handover, so a
+       read with its AR handshake in cycle h returned 0.
+     - Requirement missed (specified timing)
+     - The pulse is the handover itself, the output register's bad flag and ``m_cpl_axis_tready``,
+       which costs one gate (+1,907.1 ps before placement in the host interface alone).
+     - ``test_spec_regs[regs_bad_command_irq_cycle]`` and ``test_spec_regs[regs_bad_command_irq]``,
+       the host interface checker's assertions that a BAD_COMMAND handover sets the bit at the next
+       edge and that nothing else sets it, and the completion checker's assertion that the pulse
+       equals the handover of a bad last beat.
+   * - CR-15
+     - The host interface's detailed router grows past 12 GB in its first iteration at the small
+       build, so beside other layouts or a synthesis it is killed or must be stopped, and the unit
+       never passes ``make pnr``.
+     - Sign-off run cannot finish
+     - The host interface is laid out on its smaller core (30 %, pins on M4 to M7) with the machine
+       to itself. Its router then peaks at 17.6 GB and finishes.
+     - ``make pnr PNR_UNITS=uaru_host_if`` on commit b162fbf (outside CI): passed with +904.0 ps
+       setup and +22.5 ps hold at the worse corners and no DRC violation, followed by the reset check
+       and ``make gate`` on the small netlist of the same commit, which passed.
 
 Results
 -------

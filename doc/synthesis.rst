@@ -139,8 +139,13 @@ For ``uaru_top`` the report ends with one line per port group (key, result, comm
 and interrupt). Each line gives the worst setup slack at WC from the group's inputs to registers and
 macros, from registers and macros to its outputs, and from its inputs to its outputs, each with its
 start and end point and its depth in cells, buffers and inverters included. A port that belongs to no
-group, or a group with inputs or outputs but no timed path through them, fails the script. A unit
-build writes one line saying that the groups are reported for ``uaru_top`` only.
+group, or a group with inputs or outputs but no timed path through them, fails the script. The
+host interface unit carries the command, completion, CSR and interrupt groups, and its report gives
+those four lines and leaves out its ports to the rest of the block. Other unit builds write one line
+saying that the groups are reported for ``uaru_top`` and ``uaru_host_if`` only. The report also
+gives the worst path from ``m_cpl_axis_tready`` into IRQ_STATUS, which sets the bad-command bit in
+the cycle of the handover. ``make synth SYNTH_SIZE=small SYNTH_UNIT=uaru_host_if`` gives the same
+report for the host interface alone at the small build, in a few minutes.
 
 ``make pnr`` takes each unit in ``PNR_UNITS`` through the whole flow at the small build (floorplan,
 placement, clock tree, routing and extraction) and then checks it with ``syn/pnr_check.tcl``. The
@@ -182,7 +187,12 @@ Results
 Whole block at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` ran on the RTL of commit 328e5ac, the RTL of this release, which adds the resets of
+The RTL has changed since this run in one place. The completion stream's bad-command pulse became
+the handover itself (an AND of the output register's bad flag and ``m_cpl_axis_tready``) in commit
+b162fbf, and that path is timed under Host interface alone below. ``make synth`` has not run on the
+RTL of b162fbf.
+
+``make synth`` ran on the RTL of commit 328e5ac, which adds the resets of
 the lookup and intake registers and the entry count parameter of the long-prefix array to the port
 changes, pointer range checks, repair marks and packed profile ports. It shared the machine with five
 unit layouts and a CI run on two cores, so Yosys took 2 h 52 min of wall time (9,383 s of CPU time)
@@ -297,6 +307,34 @@ counter banks +2,026.5 ps. The report gives one line per memory and per unit.
      - +1,881.9 ps, 1
 
 No group has a path from an input to an output.
+
+Host interface alone
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_SIZE=small SYNTH_UNIT=uaru_host_if`` ran on commit 546a992, whose RTL is that of
+b162fbf. The unit has 34,567 cells before placement and a worst setup slack of +1,100.0 ps at WC, in
+the CSR block. ``m_cpl_axis_tready`` reaches IRQ_STATUS bit 3 through one AO22 cell at +1,907.1 ps
+(513.5 ps at the flop's input, after the port's input delay of 500 ps). The port groups of the unit
+are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Inputs to registers, depth
+     - Registers to outputs, depth
+   * - Command
+     - +1,742.5 ps, 5 (``s_cmd_axis_tvalid`` to ``last_count_q``)
+     - +1,848.6 ps, 1
+   * - Completion
+     - +1,696.0 ps, 6 (``m_cpl_axis_tready`` to ``reserved_q``)
+     - +1,833.0 ps, 1
+   * - CSR
+     - +1,779.3 ps, 5 (``s_csr_axil_wvalid`` to ``w_data_q``)
+     - +1,816.1 ps, 2
+   * - Interrupt
+     - none
+     - +1,881.9 ps, 1
 
 Earlier whole-block runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1121,6 +1159,18 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 0
      - 99 min, 6.7 GB
      - Passed
+   * - ``uaru_host_if``
+     - b162fbf
+     - 44,094
+     - none
+     - 16,600.8 um2, 34.8 %
+     - +904.0 ps, +1,470.5 ps
+     - +28.2 ps, +22.5 ps
+     - 0
+     - 4
+     - 40 min, 17.6 GB
+     - Passed at the third attempt, alone on the machine with eight cores. The peak is the
+       detailed router's, which finished in 21 minutes
 
 The first attempt of ``uaru_acl_cmd`` met hold with the estimated parasitics after global routing,
 so no buffer was inserted, and missed it by 0.2 ps at WC with the extracted ones. The flow now
@@ -1132,15 +1182,19 @@ They shared the machine with the whole-block synthesis of the same commit, a CI 
 up to four other layouts. Their wall time is the sum of both parts without the wait. The next-hop
 row includes about 30 minutes in which we held its router stopped while memory ran short.
 
-24 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
+25 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
 tall core at 50 %, whose router peaked at 6.8 GB where the square core of its earlier attempts took
-more than 9 GB. These have not passed:
+more than 9 GB.
 
-- ``uaru_host_if``. Its run on the smaller core (30 %, pins on M4 to M7) met setup and hold after
-  global routing, with a clock slack of +875.0 ps in the estimate and no hold violation, in 1 h
-  10 min and 1.5 GB. We stopped its detailed router after an hour, at 12.3 GB and half of its first
-  iteration with 2,055 violations open, to free memory for the small units. It failed both attempts
-  of the round before, so it is a miss with these figures as its best.
+The host interface passed on the RTL with the bad-command interrupt set at the handover, on the
+smaller core (30 %, pins on M4 to M7) of its attempt before. That attempt had met setup and hold
+after global routing, and we stopped its detailed router after an hour at 12.3 GB, half way through
+its first iteration, while other layouts and a synthesis shared the machine. Alone on the machine,
+the router needed 17.6 GB and finished in 21 minutes. So the host interface needs about 18 GB and
+cannot share the machine with another large run.
+
+These have not passed:
+
 - ``uaru_long_prefix_array.half``. The kernel killed its detailed router out of memory at 7.3 GB,
   beside the host interface's router and the synthesis. One attempt.
 - ``uaru_error_log``. The kernel killed the detailed router of its first attempt out of memory at
@@ -1575,6 +1629,14 @@ the RTL (see Earlier runs). The check passed on the netlist of commit 9395878 as
 
 Gate-level test
 ~~~~~~~~~~~~~~~
+
+``make gate`` and the reset check pass on the small netlist of commit b162fbf, whose RTL is the
+release RTL with the bad-command interrupt set at the handover. ``make pnr PNR_UNITS=uaru_host_if``
+ran both after the host interface layout. The flow's ``synth`` step took 35 min of wall time and
+4.3 GB for 711,185 standard cells, every control output was known in the 200 cycles after reset from
+X, and the cocotb test passed in 22 minutes.
+
+The paragraphs below are the earlier netlists.
 
 ``make gate`` passes on the small netlist of commit c1a57dd, the RTL with the command capture, the
 error log snapshot, the insert limit copies and the resets of the lookup and intake registers. The

@@ -109,11 +109,12 @@ All figures below come from the runs of this release unless the row says otherwi
 | Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), no TABLE_FULL, 489 cuckoo moves, 98.0 clocks per insert on average, worst 263 | `make hostfill` (`test_fill_64k`) |
 | Host insert time at 50 % load, full size, last 1,024 inserts to 49,152 routes | use case 2 averages at most 1,600 clocks per update | 99.5 clocks average, worst 167, one move | `make hostfill` (`test_near_full`) |
 | Host insert time at 90 % load, full size, last 1,024 inserts to 88,474 routes | use case 2 averages at most 1,600 clocks per update | 336.7 clocks average, worst 2,407 (49 bucket reads), 691 moves, no TABLE_FULL | `make hostfill` (`test_near_full`) |
-| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +538.2 ps at WC, 1,400,467 cells and 3,337 macros, on the RTL of commit 328e5ac, the same RTL as every later commit | `make synth` |
+| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +538.2 ps at WC, 1,400,467 cells and 3,337 macros, on the RTL of commit 328e5ac. The current RTL differs in the bad-command interrupt path only, and has not been through `make synth` (see Known issues) | `make synth` |
+| Completion ready to IRQ_STATUS bit 3, host interface alone, small build, before placement | 0 ps or more at 2,500 ps | +1,907.1 ps at WC through one cell; the unit's worst +1,100.0 ps, every port group +1,696.0 ps or more (34,567 cells, commit 546a992) | `make synth SYNTH_SIZE=small SYNTH_UNIT=uaru_host_if` |
 | Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +538.2 ps or more (the host interface's CSR counters; every other unit +747.7 ps or more); every memory's macro inputs +1,206.2 ps or more; every port group +1,590.2 ps or more (commit 328e5ac) | `make synth` |
-| Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit c1a57dd (710,528 cells), whose RTL is the current RTL, and before on that of 80ff6c4 | `make pnr` (last step before `make gate`) |
-| One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit c1a57dd (710,528 cells): 300 keys of both families and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; also passed on the netlists of 80ff6c4 and 61f348a. The unknown `tvalid` of the 9395878 netlist was traced to a false unknown of four-state simulation (see Known issues) | `make gate` |
-| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 24 of the 38 layout units passed with the current SDC, `uaru_nexthop` and `uaru_key_intake` among them (worst setup +310.4 ps, `uaru_trie_level.l2` at WC; worst hold +4.1 ps, `uaru_long_prefix_select` at WC; no DRC violation). 14 have not passed: `uaru_host_if` met setup and hold after global routing and its detailed router was stopped at 12.3 GB, and the others were killed out of memory, stopped or not run; see `doc/synthesis.rst` | `make pnr PNR_UNITS=...` |
+| Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit b162fbf (711,185 cells), whose RTL is the current RTL, and before on those of c1a57dd and 80ff6c4 | `make pnr` (last step before `make gate`) |
+| One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit b162fbf (711,185 cells), the current RTL, in 22 minutes; on that of c1a57dd (710,528 cells) with 300 keys of both families and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; also passed on the netlists of 80ff6c4 and 61f348a. The unknown `tvalid` of the 9395878 netlist was traced to a false unknown of four-state simulation (see Known issues) | `make gate` |
+| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 25 of the 38 layout units passed with the current SDC, `uaru_host_if` (commit b162fbf: +904.0 ps setup and +28.2 ps hold at WC, 17.6 GB), `uaru_nexthop` and `uaru_key_intake` among them (worst setup +310.4 ps, `uaru_trie_level.l2` at WC; worst hold +4.1 ps, `uaru_long_prefix_select` at WC; no DRC violation). 13 have not passed: they were killed out of memory, stopped or not run; see `doc/synthesis.rst` | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,113 of 1,118) and 98.4 % branch (1,460 of 1,484) over 139 simulations of the 232 tests of commit 328e5ac, all passed; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more. The 22 tests added since passed in `make test` on commit d901778 (253 passed and the one expected failure failed), outside this figure | `make coverage` (in `.ci/run`) |
 | Cover points of the verification plan | every one hit | 60 of 60, `c_cpl_exists` included (commit 328e5ac) | `make coverage` (in `.ci/run`) |
 | CI wall time on 8 cores, clean clone | about 30 min | the landing CI run of commit 328e5ac (232 tests) passed `.ci/run` in 1,907 s, and that of 24b409a (227 tests) in 1,767 s, on a machine whose core count was not recorded. A clean-clone `.ci/run` of commit 2b4dd4a beside three layouts (load average up to 30) took 1 h 6 min, and its order proof timed out (see Known issues) | `.ci/run` |
@@ -138,15 +139,16 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   lets the pop choose last was proved equal to the RTL and passed the tests, but an ASAP7 mapping of
   it gave the same 7-cell chain and 3 % more area, so it was not kept. Only a skid register on the
   port would shorten the path further, and it would add a clock to the latency L.
-- `make pnr` has not passed. 24 of the 38 layout units have passed with the current SDC and 14 have
-  not: `uaru_host_if`, `uaru_long_prefix_array.half` and `uaru_error_log` (detailed routers killed
-  out of memory or stopped), `uaru_buddy_alloc.l4`, `uaru_ecc_ram.trie_l4` and
-  `uaru_ecc_ram.trie_root` (stopped at the end of the day), and eight units not yet run (see
-  `doc/synthesis.rst`). The host interface is a miss: it failed both attempts of its round, and its
-  run on the smaller core met setup and hold after global routing (+875.0 ps estimated) before we
-  stopped its detailed router after an hour at 12.3 GB, half way through its first iteration. The
-  detailed router needs more memory than its die area predicts on the larger units (6.0 GB to 7.3 GB
-  on units of 20,000 to 25,000 cells), so these layouts need the machine to themselves or in pairs.
+- `make pnr` has not passed. 25 of the 38 layout units have passed with the current SDC and 13 have
+  not: `uaru_long_prefix_array.half` and `uaru_error_log` (detailed routers killed out of memory or
+  stopped), `uaru_buddy_alloc.l4`, `uaru_ecc_ram.trie_l4` and `uaru_ecc_ram.trie_root` (stopped at
+  the end of the day), and eight units not yet run (see `doc/synthesis.rst`). The detailed router
+  needs more memory than its die area predicts on the larger units (6.0 GB to 7.3 GB on units of
+  20,000 to 25,000 cells, and 17.6 GB on the host interface, which passed alone on the machine), so
+  these layouts need the machine to themselves or in pairs.
+- `make synth` has not run on the release RTL. Its figure (+538.2 ps) is from commit 328e5ac, and
+  the RTL has changed since in one path only, the completion port's ready into IRQ_STATUS bit 3,
+  which the host interface's own synthesis times at +1,907.1 ps through one cell.
   The six units above 40,000 cells are laid out as sub-module units, the host table as one of its
   eight slot banks and the long-prefix array at half its entries (`uaru_long_prefix_array.half`,
   24,903 cells), so every piece is below 40,000 cells. The logic of the parents outside their
@@ -187,9 +189,3 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   mutants 1,846 s, and the suite has grown by 22 tests since. On the machine that ran the landing CI
   `.ci/run` takes about 32 minutes. The suite has a per-test wall-clock limit, so a test that loops
   fails after 30 minutes past its build (an hour on the full-size build) instead of holding CI.
-- IRQ_STATUS bit 3 is set one cycle after the edge that hands over the last beat of a BAD_COMMAND
-  completion, and `irq` rises with it, where the interface specification sets the bit when that
-  beat is handed over. A read with its AR handshake in the handover cycle returns 0. The bit is never
-  set early and never by a good completion. The top-level case
-  `test_spec_regs[regs_bad_command_irq_cycle]` is an expected failure until the RTL or the
-  specification changes.
