@@ -417,6 +417,23 @@ Tests
        SCRUB_CONTROL.ENABLE must stop the walk, and setting it again must scrub the word at
        SCRUB_POSITION first, shown by single-bit errors planted there, before it and at the start
        of the walk. Every ``awprot`` and ``arprot`` value must reach the same registers
+   * - ``test_top_irq_rules::test_irq_rules[...]``
+     - small
+     - IRQ_STATUS bit 3 and ``irq`` at the edge that hands over a BAD_COMMAND completion, with the
+       completion port opened by the test for chosen edges and ``irq`` compared every cycle with
+       the register rules. A W1C taking effect in the handover cycle must leave the bit set, one a
+       cycle earlier must clear it for exactly that cycle, and one a cycle later must clear it
+       after one cycle. An IRQ_ENABLE write one cycle before, in, one and two cycles after the
+       handover must move ``irq`` one cycle after it takes effect. Two completions handed over on
+       consecutive edges, and two four cycles apart with a W1C between or on the second, must
+       each set the bit at their own edge. A completion held 600 cycles must leave the bit clear
+       until it moves. Reset while one is held must keep ``irq`` and the completion ``tvalid`` low,
+       let a read presented in the first cycle be accepted within four cycles and find the bit
+       clear, restore the registers written before, and let a malformed command offered at release
+       set the bit at its own handover. Each malformation of the command checks (unknown opcode,
+       a wrong beats field, an early or late ``tlast``, an index, length, route result or memory
+       id out of range) must set the bit at its handover, and a SYNC with reserved header bits set
+       must complete OK and leave it clear
    * - ``test_top_spec_order::test_spec_order[...]``
      - small
      - Ordering rules where requests meet. With no key in flight, route commands that complete
