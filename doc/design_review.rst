@@ -360,8 +360,8 @@ Findings
        (232 tests) passed in 1,767 s and 1,907 s on a machine whose core count was not recorded.
        The run of commit 328e5ac under ``taskset -c 0,1``, beside a whole-block synthesis and
        layouts on the other six cores, passed every step but took 7,597 s, over the 120-minute
-       limit, so the 2-core case is missed (README known issues). The full-size host table fill
-       (``make hostfill``) is the one test left out of CI.
+       limit, so the 2-core case is missed (README known issues). Apart from the netlist test of
+       ``make gate``, the full-size host table fill (``make hostfill``) is the one test left out of CI.
    * - CR-08
      - A long-prefix entry planted with MEM_WRITE is not in the engine's free-entry bitmap, and a
        leaf row beyond the rule rows aliases a row in range.
@@ -405,8 +405,10 @@ Findings
        handshake at the last transfer of a burst and at one and two clocks after it, and the host
        interface checker. Outside CI, the port-group lines of the synthesis report on the small
        netlist of commit 80ff6c4 (synthesis note, section Port groups of the small build), and
-       ``make synth`` on commit 328e5ac: +538.2 ps, every port group +1,590.2 ps or more. The host
-       interface layout (``uaru_host_if`` in ``make pnr``) has not passed. Both attempts of its
+       ``make synth`` on commit 328e5ac: +538.2 ps, every port group +1,590.2 ps or more. That run
+       predates commit b162fbf, which sets IRQ_STATUS bit 3 from ``m_cpl_axis_tready`` in the
+       handover cycle, and this new port path has not been synthesized. The host interface
+       layout (``uaru_host_if`` in ``make pnr``) has not passed. Both attempts of its
        round failed, the second with its detailed router killed out of memory, and its run on the
        smaller core met setup and hold after global routing before we stopped its detailed router
        at 12.3 GB (README known issues).
@@ -427,9 +429,10 @@ Findings
      - ``test_top_random_init::test_gate_scenario_random_init`` (eight items, one per random
        initial state) and the completion checker's assertion that a cleared retirement flag belongs
        to a written entry. Outside CI, ``make gate`` and the reset check of ``make pnr`` pass on the
-       small netlist of commit c1a57dd, which has the added resets and is the release RTL, and
-       passed before on the 80ff6c4 netlist. The 9395878 netlist was synthesized again and traced
-       with ``UARU_GATE_WAVES``.
+       small netlist of commit c1a57dd, which has the added resets, and passed before on the
+       80ff6c4 netlist. The release RTL differs from c1a57dd in the completion stream's
+       bad-command pulse (commit b162fbf) and has not been run at gate level. The 9395878 netlist
+       was synthesized again and traced with ``UARU_GATE_WAVES``.
    * - CR-12
      - The corrected log holds entry X and the uncorrectable log is empty. Software reads
        ERRLOG_ENTRY0 and gets the low half of X. An uncorrectable error Y is logged, and the shown
@@ -467,6 +470,7 @@ one says so:
 - ``make synth``, and the flow's ``synth`` step on one unit or on the small build, as the synthesis
   note gives them
 
-The last whole-block ``make synth`` ran on commit 328e5ac, whose RTL is the same as that of every
-later commit. A test that
-fails is listed in the known issues of the README with its reason.
+The last whole-block ``make synth`` ran on commit 328e5ac. The RTL has changed since in one place,
+the completion stream's bad-command pulse (commit b162fbf), and no synthesis, layout or gate-level
+run has been made on that change. A test that fails is listed in the known issues of the README
+with its reason.

@@ -412,8 +412,8 @@ Tests
        MOVE_LIMIT must write only their bytes, and keys must follow the merged profile. IRQ_STATUS
        bit 3 must be set, and ``irq`` rise, exactly after the edge that hands over the last beat
        of a BAD_COMMAND completion held behind a five-beat MEM_READ completion, and never earlier
-       or for a good completion. The exact cycle fails, one cycle late, and is marked as an
-       expected failure (see the known issues of the README). Clearing
+       or for a good completion. The host interface checker asserts the same cycle in every
+       simulation that holds the host interface. Clearing
        SCRUB_CONTROL.ENABLE must stop the walk, and setting it again must scrub the word at
        SCRUB_POSITION first, shown by single-bit errors planted there, before it and at the start
        of the walk. Every ``awprot`` and ``arprot`` value must reach the same registers
@@ -698,11 +698,12 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It collects 254 tests: 75 model tests,
-15 scoreboard tests, 45 unit tests and 119 top-level tests, five of which check the review helpers
-without a build. That is every test except the one marked ``long`` and the netlist test in
-``dv/gate``. The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the
-host table fill at full size, which simulates several million clocks and runs outside CI with
+worker per core by default (``make test JOBS=3`` for fewer). It runs 254 of the 256 tests that
+pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 119 top-level
+tests, five of which check the review helpers without a build. That is every test except the one
+marked ``long`` and the netlist test in ``dv/gate``, and no test is marked as an expected
+failure. The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
+table fill at full size, which simulates several million clocks and runs outside CI with
 ``make hostfill``. The netlist test needs a synthesized netlist and runs from ``make gate``. One
 file runs alone with ``build/venv/bin/python -m pytest dv/top/test_top_reset.py``, and one review
 case with ``-k dr10``. A failing cocotb test fails its pytest item, and the simulator log is kept in
@@ -933,8 +934,14 @@ two workers on two cores, and 253 tests passed and ``test_spec_regs[regs_bad_com
 failed as expected (README known issues), in 3,996 s. The ten mutant rows whose tests changed
 after commit 328e5ac (M13, M31, M35, M36, M38, M39, M40, M43, M44 and M46) then passed again, eight
 killed and M36 and M40 proved equivalent, in 1,224 s. Coverage, lint, elab, the proofs and the
-other mutant rows were not run on that commit. The RTL, the checkers, the proofs and the mutant
-table are the same as on commit 328e5ac.
+other mutant rows were not run on that commit, whose RTL, checkers, proofs and mutant table are
+those of commit 328e5ac.
+
+Commit b162fbf then moved the bad-command pulse of the completion stream to the handover cycle and
+added checker assertions for it, so ``test_spec_regs[regs_bad_command_irq_cycle]`` is now a plain
+test. The change touches no mutant line and no proof harness. None of the runs in this note was
+made on that commit, so the suite, coverage, lint, elab and the mutants have not run on the
+release RTL.
 
 Proofs and mutants
 ------------------
