@@ -408,11 +408,10 @@ Findings
        netlist of commit 80ff6c4 (synthesis note, section Port groups of the small build), and
        ``make synth`` on commit 328e5ac: +538.2 ps, every port group +1,590.2 ps or more. That run
        predates commit b162fbf, which sets IRQ_STATUS bit 3 from ``m_cpl_axis_tready`` in the
-       handover cycle, and this new port path has not been synthesized. The host interface
-       layout (``uaru_host_if`` in ``make pnr``) has not passed. Both attempts of its
-       round failed, the second with its detailed router killed out of memory, and its run on the
-       smaller core met setup and hold after global routing before we stopped its detailed router
-       at 12.3 GB (README known issues).
+       handover cycle. ``make synth SYNTH_SIZE=small SYNTH_UNIT=uaru_host_if`` times that path at
+       +1,907.1 ps through one cell and every port group of the host interface at +1,696.0 ps or
+       more. The host interface layout (``uaru_host_if`` in ``make pnr``) passed on commit b162fbf
+       (CR-15).
    * - CR-11
      - The small netlist of commit 9395878 failed the gate-level test in Icarus: 344 cycles after init,
        during the first route commands, ``m_cpl_axis_tvalid`` read X. Verilator's two-state
@@ -431,9 +430,8 @@ Findings
        initial state) and the completion checker's assertion that a cleared retirement flag belongs
        to a written entry. Outside CI, ``make gate`` and the reset check of ``make pnr`` pass on the
        small netlist of commit c1a57dd, which has the added resets, and passed before on the
-       80ff6c4 netlist. The release RTL differs from c1a57dd in the completion stream's
-       bad-command pulse (commit b162fbf) and has not been run at gate level. The 9395878 netlist
-       was synthesized again and traced with ``UARU_GATE_WAVES``.
+       80ff6c4 netlist. Both also pass on the small netlist of commit b162fbf, the release RTL.
+       The 9395878 netlist was synthesized again and traced with ``UARU_GATE_WAVES``.
    * - CR-12
      - The corrected log holds entry X and the uncorrectable log is empty. Software reads
        ERRLOG_ENTRY0 and gets the low half of X. An uncorrectable error Y is logged, and the shown
@@ -494,6 +492,7 @@ one says so:
   note gives them
 
 The last whole-block ``make synth`` ran on commit 328e5ac. The RTL has changed since in one place,
-the completion stream's bad-command pulse (commit b162fbf), and no synthesis, layout or gate-level
-run has been made on that change. A test that fails is listed in the known issues of the README
+the completion stream's bad-command pulse (commit b162fbf). The host interface's own synthesis,
+its layout, the reset check and ``make gate`` ran on that RTL, and the whole-block ``make synth``
+did not. A test that fails is listed in the known issues of the README
 with its reason.
