@@ -434,6 +434,18 @@ Tests
        a wrong beats field, an early or late ``tlast``, an index, length, route result or memory
        id out of range) must set the bit at its handover, and a SYNC with reserved header bits set
        must complete OK and leave it clear
+   * - ``test_top_cpl_rules::test_cpl_rules[...]``
+     - small
+     - Completion and command streams at exact cycles, with keys flowing and the completion port
+       driven from the pins and checked every edge for held ``tvalid``, ``tdata`` and ``tlast``. A
+       held MEM_READ or COUNTER_READ completion must let exactly as many commands in as the queue
+       rule allows, one more when its last beat enters the port register and one more at the
+       handover. COMPLETIONS and COMMANDS reads aimed at middle beats, last beats and the cycle
+       after, on frames of two and five beats, must count exactly the transfers before the AR
+       cycle. CPL_STALLED and CMD_BUSY must hold where the register rules decide them. Commands
+       with long gaps between beats must be taken whole, and 188 commands behind a stalling port
+       must return every status from OK to ECC_ERROR in command order with commit points that
+       never fall
    * - ``test_top_spec_order::test_spec_order[...]``
      - small
      - Ordering rules where requests meet. With no key in flight, route commands that complete
@@ -715,8 +727,8 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 259 of the 261 tests that
-pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 124 top-level
+worker per core by default (``make test JOBS=3`` for fewer). It runs 264 of the 266 tests that
+pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 129 top-level
 tests, five of which check the review helpers without a build. That is every test except the one
 marked ``long`` and the netlist test in ``dv/gate``, and no test is marked as an expected
 failure. The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
