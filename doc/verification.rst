@@ -435,6 +435,27 @@ Tests
        long-prefix, ACL root, rule lane, next-hop, host slot, trie root and next-hop counter words
        must, where both errors reach the log in one cycle, log the one of the first memory in the
        log's order, count both and set the overflow flag
+   * - ``test_top_scrub_rules::test_scrub_rules[...]``
+     - small
+     - Scrubber rules at the top. A single-bit error in one word of every memory and double-bit
+       errors in seven more must be logged by the scrubber in walk order in one pass, which must end
+       with a wrap to address 0 of id 0 and SCRUB_PASSES 1. Corrected words must read back clean
+       except in the long-prefix compare array, and uncorrectable words must be left as they were
+       except counter words, which take the poisoned codeword. Double-bit errors found by the
+       scrubber alone must set IRQ_STATUS bit 1 only and still give LOOKUP_ERROR to keys. Words must
+       be done SCRUB_INTERVAL cycles apart, and a raise, a cut, the value 0 and a raise after the old
+       interval ran out must act as the specification counts them. Byte strobes must write only
+       their bytes of the scrub registers. With one idle intake cycle in eight no key may wait, and
+       with keys in every cycle each SCRUB_TIMER write must request, defer or withdraw the forced
+       bubble as specified, with bubbles T + 2 cycles apart at least and each one counted in
+       BUBBLES. A command must perform the waiting scrub access and take at most 64 clocks more.
+       MEM_WRITE, MEM_INJECT and a refused MEM_READ sent at swept times across the scrub of next-hop
+       words with a single-bit error must never lose the command's data, never undo the inject and,
+       for the command that posts nothing, never cost the write-back, with the order of events read
+       from the error log. A reset in mid-walk must return the scrub registers and error counters to
+       their reset values and start the walk again at address 0 of id 0. A word must take 4 cycles
+       at idle with SCRUB_INTERVAL 4 or 1, which fails and is marked as an expected failure (see the
+       known issues of the README)
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route

@@ -193,3 +193,8 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   set early and never by a good completion. The top-level case
   `test_spec_regs[regs_bad_command_irq_cycle]` is an expected failure until the RTL or the
   specification changes.
+- At idle with SCRUB_INTERVAL 4 or less the scrubber takes 6 cycles per word in the small build,
+  where the interface specification (Scrubber and error injection, Pass time) gives 4 cycles and
+  about 3.0 million cycles for a full-size pass. At 6 cycles per word a full-size pass would take
+  about 4.5 million cycles. The top-level case `test_scrub_rules[scrub_pass_time]` is an expected
+  failure until the RTL or the specification changes.
