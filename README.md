@@ -189,3 +189,8 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   mutants 1,846 s, and the suite has grown by 22 tests since. On the machine that ran the landing CI
   `.ci/run` takes about 32 minutes. The suite has a per-test wall-clock limit, so a test that loops
   fails after 30 minutes past its build (an hour on the full-size build) instead of holding CI.
+- At idle with SCRUB_INTERVAL 4 or less the scrubber takes 6 cycles per word in the small build,
+  where the interface specification (Scrubber and error injection, Pass time) gives 4 cycles and
+  about 3.0 million cycles for a full-size pass. At 6 cycles per word a full-size pass would take
+  about 4.5 million cycles. The top-level case `test_scrub_rules[scrub_pass_time]` is an expected
+  failure until the RTL or the specification changes.
