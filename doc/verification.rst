@@ -748,11 +748,11 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 264 of the 266 tests that
-pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 129 top-level
+worker per core by default (``make test JOBS=3`` for fewer). It runs 271 of the 273 tests that
+pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 136 top-level
 tests, five of which check the review helpers without a build. That is every test except the one
-marked ``long`` and the netlist test in ``dv/gate``, and no test is marked as an expected
-failure. The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
+marked ``long`` and the netlist test in ``dv/gate``. One test is marked as a strict expected
+failure, ``test_scrub_rules[scrub_pass_time]`` (README known issues). The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
 table fill at full size, which simulates several million clocks and runs outside CI with
 ``make hostfill``. The netlist test needs a synthesized netlist and runs from ``make gate``. One
 file runs alone with ``build/venv/bin/python -m pytest dv/top/test_top_reset.py``, and one review
