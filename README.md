@@ -194,3 +194,12 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   about 3.0 million cycles for a full-size pass. At 6 cycles per word a full-size pass would take
   about 4.5 million cycles. The top-level case `test_scrub_rules[scrub_pass_time]` is an expected
   failure until the RTL or the specification changes.
+- A house-style review of `rtl` (read only, no RTL changed) found hard-coded widths where named ones
+  exist (the reclaim queue's bank and address, the CSR data width in several units, the insert
+  limits, `wstrb`), pulse registers in the route engine and the allocator that are cleared every
+  cycle without an explicit enable, seven files that Verible would still reformat, a package of
+  over 900 lines of logic, a lint waiver whose reason names units as not yet built, and five
+  repeated pieces of logic (the maintenance access decision of the ECC RAM and the long-prefix
+  array, the CRC functions of the flow hash and the host hash, the valid-bit delay lines, the read
+  select of the two SRAM wrappers, the ACL key fields of the intake). None changes behaviour, and
+  they are left for a change that synthesizes and lays out the units again.
