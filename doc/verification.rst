@@ -989,9 +989,11 @@ those of commit 328e5ac.
 
 Commit b162fbf then moved the bad-command pulse of the completion stream to the handover cycle and
 added checker assertions for it, so ``test_spec_regs[regs_bad_command_irq_cycle]`` is now a plain
-test. The change touches no mutant line and no proof harness. None of the runs in this note was
-made on that commit, so the suite, coverage, lint, elab and the mutants have not run on the
-release RTL.
+test. The change touches no mutant line and no proof harness. A clean-clone ``.ci/run`` of commit
+167e607, which has that RTL and the interrupt and completion rule tests, passed every step on eight
+cores in 18.7 minutes: 264 tests, 37 of 37 mutant rows, every proof, 99.6 % line and 98.4 % branch
+coverage and 60 of 60 cover points. The scrubber rule tests came after it and ran alone in
+``make test`` (6 passed and ``scrub_pass_time`` failed as expected).
 
 Proofs and mutants
 ------------------
