@@ -74,22 +74,21 @@ proc report_group { title pattern { from_port "" } } {
     close $out
     return
   }
-  if { $from_port eq "" } {
-    puts $out [format "\n%s (%d endpoints)" $title [llength $pins]]
-    close $out
-    report_checks -path_delay max -corner WC -to $pins -group_path_count 1 \
-      -fields {fanout cap slew} -digits 1 >> $report_file
-    return
+  set from_args {}
+  set from_text ""
+  if { $from_port ne "" } {
+    set from [get_ports -quiet $from_port]
+    if { [llength $from] == 0 } {
+      puts $out "\n$title: MISSING, no port $from_port"
+      close $out
+      return
+    }
+    set from_args [list -from $from]
+    set from_text ", from $from_port"
   }
-  set from [get_ports -quiet $from_port]
-  if { [llength $from] == 0 } {
-    puts $out "\n$title: MISSING, no port $from_port"
-    close $out
-    return
-  }
-  puts $out [format "\n%s (%d endpoints, from %s)" $title [llength $pins] $from_port]
+  puts $out [format "\n%s (%d endpoints%s)" $title [llength $pins] $from_text]
   close $out
-  report_checks -path_delay max -corner WC -from $from -to $pins -group_path_count 1 \
+  report_checks -path_delay max -corner WC {*}$from_args -to $pins -group_path_count 1 \
     -fields {fanout cap slew} -digits 1 >> $report_file
 }
 

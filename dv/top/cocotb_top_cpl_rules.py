@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv
 from pin_access import EdgeLog, PinCsr
-from review_support import AimedKeys, Traffic, check_counters, double_error, hold_pattern, ipv4
+from review_support import AimedKeys, CompletionHold, Traffic, check_counters, double_error, hold_pattern, ipv4
 from uaru_model import (
     Command,
     counter_read,
@@ -51,7 +51,6 @@ from uaru_model.consts import (
 NEXT_HOPS = 8
 REGION = (0, FAMILY_IPV4, ipv4(10, 0, 0, 0), 8)
 SETTLE = 300  # clocks left after each step before the command port is looked at
-MAX_PORT_ERRORS = 20
 
 
 # COMPLETION PORT
@@ -75,9 +74,7 @@ class CompletionPort:
         self.beat_edges = []
         self.last_edges = []
         self.beat_in_frame = 0
-        self.stalls = 0
-        self.inner_stalls = 0
-        self.errors = []
+        self.hold_check = None
 
     async def start(self):
         self.env.set_completion_backpressure(None)
@@ -85,6 +82,7 @@ class CompletionPort:
         await ClockCycles(self.dut.clk, 3)
         cocotb.start_soon(self._drive())
         cocotb.start_soon(self._watch())
+        self.hold_check = CompletionHold(self.dut, self.env)
         await ClockCycles(self.dut.clk, 2)
 
     def hold(self):
@@ -137,39 +135,37 @@ class CompletionPort:
         dut = self.dut
         valid = dut.m_cpl_axis_tvalid._handle.get_signal_val_binstr
         ready = dut.m_cpl_axis_tready._handle.get_signal_val_binstr
-        data = dut.m_cpl_axis_tdata._handle.get_signal_val_binstr
         last = dut.m_cpl_axis_tlast._handle.get_signal_val_binstr
-        held = None
         while True:
             await RisingEdge(dut.clk)
             edge = self.env.cycle
             if self.first_edge is None:
                 self.first_edge = edge
-            now = (valid(), data(), last())
-            offered = now[0] == "1"
+            offered = valid() == "1"
             taken = offered and ready() == "1"
+            final = offered and last() == "1"
             self.present.append(offered)
             self.waits.append(offered and not taken)
-            self.lasts.append(offered and now[2] == "1")
-            if held is not None and now != held and len(self.errors) < MAX_PORT_ERRORS:
-                self.errors.append(f"edge {edge}: m_cpl_axis changed while tready was low (beat {self.beat_in_frame})")
-                self.env.log.error(self.errors[-1])
-            held = None
+            self.lasts.append(final)
             if taken:
                 self.beat_edges.append(edge)
-                if now[2] == "1":
+                if final:
                     self.last_edges.append(edge)
                     self.beat_in_frame = 0
                 else:
                     self.beat_in_frame += 1
-            elif offered:
-                held = now
-                self.stalls += 1
-                if self.beat_in_frame:
-                    self.inner_stalls += 1
+
+    @property
+    def stalls(self):
+        return self.hold_check.stalls
+
+    @property
+    def inner_stalls(self):
+        return self.hold_check.inner_stalls
 
     def check(self):
-        assert not self.errors, f"{len(self.errors)} completion port errors, first: {self.errors[0]}"
+        errors = self.hold_check.errors
+        assert not errors, f"{len(errors)} completion port errors, first: {errors[0]}"
 
 
 # COMMAND PORT ON THE PINS

@@ -1,12 +1,11 @@
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv, ready_random
 from pin_access import EdgeLog
-from review_support import AimedKeys, Traffic, check_counters, double_error, errlog_head, ipv4, key_to, read_word, stall_phases
+from review_support import AimedKeys, CompletionHold, Traffic, check_counters, double_error, errlog_head, ipv4, key_to, read_word, stall_phases
 from uaru_model import (
     Key,
     acl_node,
@@ -63,7 +62,6 @@ from uaru_model.hostlp import host_slot
 
 HOST_BUCKETS = SIZES["small"]["host_buckets"]
 STALL = 2_000  # clocks the completion port is held in the read buffer cases
-MAX_PORT_ERRORS = 20
 
 
 async def setup(dut, seed):
@@ -86,48 +84,6 @@ def forwarded(env, predicate):
         for record in env.sb.records
         if record.checked and record.result.status == RES_FORWARD and predicate(record.key, record.result)
     )
-
-
-# COMPLETION PORT HOLD
-class CompletionHold:
-    """Checks at every edge that m_cpl_axis keeps tvalid, tdata and tlast while tready is low,
-    and counts the stalls that fall inside a completion of more than one beat."""
-
-    def __init__(self, dut, env):
-        self.dut = dut
-        self.env = env
-        self.errors = []
-        self.stalls = 0
-        self.inner_stalls = 0
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.dut
-        valid = dut.m_cpl_axis_tvalid._handle.get_signal_val_binstr
-        ready = dut.m_cpl_axis_tready._handle.get_signal_val_binstr
-        data = dut.m_cpl_axis_tdata._handle.get_signal_val_binstr
-        last = dut.m_cpl_axis_tlast._handle.get_signal_val_binstr
-        held = None
-        beat = 0
-        while True:
-            await RisingEdge(dut.clk)
-            if self.env.in_reset:
-                held, beat = None, 0
-                continue
-            now = (valid(), data(), last())
-            if held is not None and now != held and len(self.errors) < MAX_PORT_ERRORS:
-                text = f"cycle {self.env.cycle}: m_cpl_axis changed while tready was low (beat {beat} of its completion)"
-                self.errors.append(text)
-                self.env.log.error(text)
-            held = None
-            if now[0] == "1":
-                if ready() == "1":
-                    beat = 0 if now[2] == "1" else beat + 1
-                else:
-                    held = now
-                    self.stalls += 1
-                    if beat:
-                        self.inner_stalls += 1
 
 
 async def held_commands(env, log, commands, stall=STALL):

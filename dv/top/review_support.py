@@ -287,3 +287,49 @@ async def check_counters(env):
     """KEYS, RESULTS, COMMANDS and COMPLETIONS against the monitor's counts."""
     seen, expected = await env.read_counters()
     assert seen == expected, f"KEYS, RESULTS, COMMANDS, COMPLETIONS read {seen}, the testbench counted {expected}"
+
+
+# COMPLETION PORT HOLD
+MAX_HOLD_ERRORS = 20
+
+
+class CompletionHold:
+    """Checks at every edge that m_cpl_axis keeps tvalid, tdata and tlast while tready is low,
+    and counts the stalls that fall inside a completion of more than one beat."""
+
+    def __init__(self, dut, env):
+        self.dut = dut
+        self.env = env
+        self.errors = []
+        self.stalls = 0
+        self.inner_stalls = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        valid = dut.m_cpl_axis_tvalid._handle.get_signal_val_binstr
+        ready = dut.m_cpl_axis_tready._handle.get_signal_val_binstr
+        data = dut.m_cpl_axis_tdata._handle.get_signal_val_binstr
+        last = dut.m_cpl_axis_tlast._handle.get_signal_val_binstr
+        held = None
+        beat = 0
+        while True:
+            await RisingEdge(dut.clk)
+            if self.env.in_reset:
+                held, beat = None, 0
+                continue
+            now = (valid(), data(), last())
+            if held is not None and now != held and len(self.errors) < MAX_HOLD_ERRORS:
+                text = f"cycle {self.env.cycle}: m_cpl_axis changed while tready was low (beat {beat} of its completion)"
+                self.errors.append(text)
+                self.env.log.error(text)
+            held = None
+            if now[0] == "1":
+                if ready() == "1":
+                    beat = 0 if now[2] == "1" else beat + 1
+                else:
+                    held = now
+                    self.stalls += 1
+                    if beat:
+                        self.inner_stalls += 1
+
