@@ -403,6 +403,23 @@ Tests
        old group kept. Pairs of keys spaced 1 to 60 clocks apart meet uncorrectable root, group,
        member, next-hop and host slot words, and wherever both errors reach the log in one cycle
        the logged one must follow the memory order of the error log, with the overflow flag set
+   * - ``test_top_spec_results::test_spec_results[...]``
+     - small
+     - Result rules of the specification at their boundary values, each result compared field by
+       field with an outcome written out from the rule, and with the model. Keys whose
+       ``flow_hash[15:0]`` is 0, 0xFFFF or on either side of a slot boundary must take the member
+       slot of the formula in groups of 1, 2, 3, 7, 64 (weights 63 and 1), 100 and 1,000 slots,
+       the last ending at the last member slot and group index. Routes of VRFs 0, 1, 254 and 255
+       must serve only their own VRF and family, also through an IPv6 /8 with the top bits of an
+       IPv4 /8 and through VRF overrides, with next hops 0 and 1,023 carrying extreme entries.
+       Nested IPv4 /0, /1, /24, /31, /32 and IPv6 /0, /1, /64, /65, /127, /128 routes, deleted
+       longest first, must give the longest present route with its table's source and length,
+       then NO_ROUTE. An empty group reached from /0, trie and host routes must give NO_ROUTE with
+       the route's source and length, and every result must carry the tag and the CRC-32 of its
+       5-tuple at extreme field values. Leaf rules must be ranked by the full 16-bit rank and
+       14-bit rule id with the winner in a higher slot, the merge rows (deny, default, redirect
+       to a group or an empty group, redirect without a route, a root of the other family) must
+       give their fields, and all 64 classes must use their own profile
    * - ``test_top_spec_regs::test_spec_regs[...]``
      - small
      - Register rules at the top. Reads and writes of 15 unmapped offsets must answer SLVERR and
