@@ -1171,6 +1171,30 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 40 min, 17.6 GB
      - Passed at the third attempt, alone on the machine with eight cores. The peak is the
        detailed router's, which finished in 21 minutes
+   * - ``uaru_buddy_alloc.l4``
+     - ffb0c03
+     - 6,356
+     - none
+     - 2,898.5 um2, 30.7 %
+     - +1,267.6 ps, +1,410.2 ps
+     - +29.0 ps, +23.4 ps
+     - 0
+     - 0
+     - 13 min, 3.9 GB
+     - Passed at the second attempt, with ``NUM_CORES=4`` beside a whole-block synthesis
+   * - ``uaru_ecc_ram.trie_l4``
+     - ffb0c03
+     - not kept
+     - 2 fakeram7_256x256
+     - 21,996.1 um2, 30.7 %
+     - +628.0 ps, +1,305.4 ps
+     - +19.4 ps, +3.3 ps
+     - 0
+     - 548
+     - 20 min, 7.9 GB
+     - Passed at the second attempt, with ``NUM_CORES=4`` beside a whole-block synthesis. Its
+       cell area was 1,165.3 um2 without the macros (5,586.0 um2); the check's report with the cell
+       count was lost with the machine
 
 The first attempt of ``uaru_acl_cmd`` met hold with the estimated parasitics after global routing,
 so no buffer was inserted, and missed it by 0.2 ps at WC with the extracted ones. The flow now
@@ -1182,7 +1206,7 @@ They shared the machine with the whole-block synthesis of the same commit, a CI 
 up to four other layouts. Their wall time is the sum of both parts without the wait. The next-hop
 row includes about 30 minutes in which we held its router stopped while memory ran short.
 
-25 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
+27 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
 tall core at 50 %, whose router peaked at 6.8 GB where the square core of its earlier attempts took
 more than 9 GB.
 
@@ -1201,9 +1225,8 @@ These have not passed:
   6.0 GB. Its second attempt met setup and hold after global routing (+646.9 ps clock slack in the
   estimate), and we stopped it at the end of the working day in the second iteration of the
   detailed router with 8,854 violations open.
-- ``uaru_buddy_alloc.l4`` and ``uaru_ecc_ram.trie_l4``, stopped by us at the end of the working day
-  in detailed routing with 201 and 479 violations open, and ``uaru_ecc_ram.trie_root``, stopped in
-  global routing.
+- ``uaru_ecc_ram.trie_root``. Its first attempt was stopped by us in global routing at the end of a
+  working day, and its second was cut off when the machine was shut down, with its log lost.
 - Not run: ``uaru_acl_walk_level.l8``, ``uaru_ecc_ram.acl_lane``, ``uaru_route_walk``,
   ``uaru_maint_arbiter``, ``uaru_ecc_ram.lp_golden``, ``uaru_counter_bank.rule``,
   ``uaru_counter_bank.next_hop`` and ``uaru_route_control``.
