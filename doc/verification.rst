@@ -417,6 +417,26 @@ Tests
        SCRUB_CONTROL.ENABLE must stop the walk, and setting it again must scrub the word at
        SCRUB_POSITION first, shown by single-bit errors planted there, before it and at the start
        of the walk. Every ``awprot`` and ``arprot`` value must reach the same registers
+   * - ``test_top_spec_csr::test_spec_csr[...]``
+     - small
+     - Register and error log rules that the other register tests leave open. After init every
+       register that software writes, all 64 PROFILE classes included, must read its reset value
+       with OKAY, and ones written to every read-write register must read back only in its
+       fields. IRQ_STATUS must clear exactly the bits written as 1 with ``wstrb[0]`` set, with
+       ``irq`` following the enabled bit, CONTROL and ERRLOG_POP must do nothing with
+       ``wstrb[0]`` clear, and ERRLOG_POP must pop with data 0x100. Errors must merge only into
+       the newest entry of their log with the same memory and address and keep its syndrome,
+       the read of a MEM_INJECT included. Twenty corrected errors must keep the first sixteen in
+       order with the overflow flag, and an uncorrectable one after them must still be shown
+       first. A snapshot of empty logs must pop nothing, and a snapshot must keep its repeat count
+       while repeats merge. 32,800 keys through one corrected next hop must stop the repeat count
+       at 0x7FFF and count every key. In the last word of every memory, data written with ones
+       above its width must read back under the check bits of the SECDED layout, and a flipped
+       c_r, two flipped data bits and check bits that name a position above W + r must read and
+       log with the syndrome and flags of the specification. Keys through a next hop of the last
+       kind must get LOOKUP_ERROR. Reads driven on the pins with ``rready`` held low for up to 40
+       clocks must raise ``rvalid`` exactly two clocks after the AR handshake, hold the data, and
+       keep ``arready`` low through the R transfer while a second read waits
    * - ``test_top_irq_rules::test_irq_rules[...]``
      - small
      - IRQ_STATUS bit 3 and ``irq`` at the edge that hands over a BAD_COMMAND completion, with the
