@@ -436,7 +436,10 @@ Tests
        log with the syndrome and flags of the specification. Keys through a next hop of the last
        kind must get LOOKUP_ERROR. Reads driven on the pins with ``rready`` held low for up to 40
        clocks must raise ``rvalid`` exactly two clocks after the AR handshake, hold the data, and
-       keep ``arready`` low through the R transfer while a second read waits
+       keep ``arready`` low through the R transfer while a second read waits. A ROUTE_ADD through
+       an uncorrectable trie node at level 2, 3 or 4 must complete ECC_ERROR, and every ALLOC_FREE
+       read in the cycle in which that completion's ``tvalid`` rises must hold its value from
+       before the command
    * - ``test_top_irq_rules::test_irq_rules[...]``
      - small
      - IRQ_STATUS bit 3 and ``irq`` at the edge that hands over a BAD_COMMAND completion, with the

@@ -4,9 +4,10 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv
 from pin_access import EdgeLog, PinCsr
-from review_support import AimedKeys, Traffic, double_error, errlog_entry, ipv4, key_to, read_word
-from uaru_model import malformed, mem_inject, mem_read, mem_write, sync
+from review_support import AimedKeys, Traffic, double_error, errlog_entry, find_trie_node, ipv4, key_to, read_word
+from uaru_model import malformed, mem_inject, mem_read, mem_write, route_del, sync
 from uaru_model.consts import (
+    CSR_ALLOC_FREE_BASE,
     CSR_CONTROL,
     CSR_ECC_CORRECTED,
     CSR_ECC_UNCORRECTABLE,
@@ -34,6 +35,7 @@ from uaru_model.consts import (
     PROFILE_RESET,
     RES_LOOKUP_ERROR,
     ST_BAD_COMMAND,
+    ST_ECC_ERROR,
     ST_OK,
     mem_data_bits,
 )
@@ -46,6 +48,7 @@ UNCORRECTABLE_OVERFLOW, CORRECTED_OVERFLOW = 1 << 16, 1 << 17
 SOURCE_KEY, SOURCE_COMMAND = 0, 1
 REPEAT_MAX = 0x7FFF
 MAX_DATA_BITS = 512
+ALLOCATORS = 11
 
 # Registers that software writes, with their reset values
 WRITABLE_RESET = {
@@ -601,4 +604,51 @@ async def csr_read_channel(dut):
             assert (value, response) == (want, OKAY), f"{label}: {address:#05x} read {value} response {response}, expected {want}"
         await env.clocks(env.rng.randint(5, 30))
     await traffic.stop()
+    await finish(env)
+
+
+# ALLOC_FREE AFTER AN ABORT
+@cocotb.test()
+async def csr_alloc_free_abort(dut):
+    """A ROUTE_ADD that meets an uncorrectable trie node on its path completes ECC_ERROR, and
+    each ALLOC_FREE register read with its AR handshake in the cycle in which that completion's
+    tvalid rises holds its value from before the command. With the node repaired, the same
+    insert completes OK and takes blocks."""
+    env = UaruEnv(dut, size="small", seed=4410, allow_ecc_error=True)
+    log = EdgeLog(dut, env)
+    await env.start()
+    pins = PinCsr(dut, env, log)
+    loader = TableLoader(env)
+    await loader.next_hops({index: random_next_hop(env.rng) for index in range(1, 8)})
+    await loader.routes([
+        Route(0, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), KIND_NEXT_HOP, 1),
+        Route(0, FAMILY_IPV4, 16, ipv4(10, 1, 0, 0), KIND_NEXT_HOP, 2),
+        Route(0, FAMILY_IPV4, 24, ipv4(10, 1, 2, 0), KIND_NEXT_HOP, 3),
+    ])
+    await env.clocks(400)
+    before = [await env.csr_read(CSR_ALLOC_FREE_BASE + 4 * number) for number in range(ALLOCATORS)]
+    insert = Route(0, FAMILY_IPV4, 30, ipv4(10, 1, 2, 4), KIND_NEXT_HOP, 4)
+
+    for level in (2, 3, 4):
+        node = await find_trie_node(env, 0, FAMILY_IPV4, insert.prefix, level)
+        assert (await env.command(mem_inject(node.mem, node.addr, 0, 1))).status == ST_OK
+        for number in range(ALLOCATORS):
+            record = env.send_command(insert.add(tag=0x7C0 + number))
+            value, response, handshake = await pins.read(
+                CSR_ALLOC_FREE_BASE + 4 * number, when=lambda: str(dut.m_cpl_axis_tvalid.value) == "1"
+            )
+            await env.wait_event(record.done, 5_000, "completion of the insert")
+            assert record.completion.status == ST_ECC_ERROR, f"insert through level {level}: {record.completion.status_name}"
+            assert handshake == log.edges["cpl"][-1], f"AR handshake at {handshake}, completion handed over at {log.edges['cpl'][-1]}"
+            assert (value, response) == (before[number], OKAY), (
+                f"level {level}: ALLOC_FREE[{number}] read {value} at the ECC_ERROR completion, {before[number]} before"
+            )
+        assert (await env.command(mem_inject(node.mem, node.addr, 0, 1))).status == ST_OK
+
+    # The same insert on clean nodes takes blocks
+    assert (await env.command(insert.add(tag=0x7D0))).status == ST_OK
+    after = [await env.csr_read(CSR_ALLOC_FREE_BASE + 4 * number) for number in range(ALLOCATORS)]
+    env.log.info("ALLOC_FREE %s before the inserts, %s after the one that completed OK", before, after)
+    assert sum(after) < sum(before), f"ALLOC_FREE {after} after the insert, {before} before"
+    assert (await env.command(route_del(0, FAMILY_IPV4, 30, insert.prefix, tag=0x7D1))).status == ST_OK
     await finish(env)

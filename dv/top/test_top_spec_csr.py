@@ -11,6 +11,7 @@ CSR_CASES = [
     "csr_errlog_repeat_saturates",
     "csr_secded_layout",
     "csr_read_channel",
+    "csr_alloc_free_abort",
 ]
 
 
