@@ -485,6 +485,32 @@ Tests
        their reset values and start the walk again at address 0 of id 0. A word must take 4 cycles
        at idle with SCRUB_INTERVAL 4 or 1, which fails and is marked as an expected failure (see the
        known issues of the README)
+   * - ``test_top_spec_routes::test_spec_routes[...]``
+     - small
+     - Update rules of the host and long-prefix tables and the counter rules, against the
+       specification's cuckoo search and against counts taken from the key results. Host routes
+       added under traffic until six are refused must complete OK or TABLE_FULL exactly as the
+       search gives it at the reset MOVE_LIMIT and BUCKET_BUDGET, with CUCKOO_MOVES and HOST_ROUTES
+       following, every slot of both ways read back as the search placed it, one key per held route
+       on its own next hop and one per refused route on the default route. Modifies of routes in
+       way 1, deletes across the full table and adds of the refused routes must do the same. With
+       one uncorrectable slot among the eight that a host command reads, adds of held and new
+       routes, deletes of held and missing routes and modifies must complete ECC_ERROR, write
+       nothing and log one command access each, also where the match or the free slot comes first
+       in read order. Slots planted in a route's buckets with the other family, another VRF or
+       ``valid`` clear must be missed by keys and by ROUTE_DEL and ROUTE_MOD, and ROUTE_ADD must
+       take the slot with ``valid`` clear. A full long-prefix table holding /65, /127 and lengths
+       between nested on one address must answer EXISTS ahead of TABLE_FULL, change neither copy
+       of any entry on a refusal, modify in place and refill deleted entries lowest first, with
+       keys that flip each of the low 72 address bits. An uncorrectable golden word must not stop a
+       command whose route sits in a lower entry, and must make every other command complete
+       ECC_ERROR with both copies unchanged. Counter reads with and without clear, back to back
+       under a hit in every clock, across ROUTE_MOD of trie, host and long-prefix routes, a host
+       delete and add, ECMP member rewrites and ACL_SWITCH, must each return exactly the keys
+       counted from the previous clear or MEM_WRITE, with packets and bytes wrapping on their own
+       and rules counted for DENY, BYPASS and NO_ROUTE results. Redirected keys must count on the
+       target's next hop and not on their route's, keys that end in LOOKUP_ERROR on no rule and no
+       next hop, and an uncounted rule or a counted default action on no rule
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
