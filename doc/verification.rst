@@ -502,6 +502,31 @@ Tests
        their reset values and start the walk again at address 0 of id 0. A word must take 4 cycles
        at idle with SCRUB_INTERVAL 4 or 1, which fails and is marked as an expected failure (see the
        known issues of the README)
+   * - ``test_top_spec_keys::test_spec_keys[...]``
+     - small
+     - Key, reset and ACL rules of the specification at their boundaries, each result compared
+       field by field with an outcome written out from the rule, and with the model. Every ACL key
+       field of both families at walking-one values (13 bits of each IPv6 address), in tables of
+       eight exact rules, must hit the rule of its one set bit, and the next-hop and rule byte
+       counters must add up pkt_len values of every bit. ``rst_n`` dropped between clock edges in
+       traffic must take every ready and valid output and ``irq`` low in the same time step, and a
+       PROFILE write presented in the first cycle after release must be accepted within four
+       cycles and used by key 0. During init INIT_PROGRESS must never run ahead of the cycles since
+       release and must end at 2,048, and a STATUS read aimed at the first cycle with either
+       ``tready`` high must find INIT_DONE set. Leaves must select only their slots at both halves
+       of lanes 0 and 7 and in the last rows, with catch-all rules in the other slots, and a row
+       written with the other family must be read in the key's format. Trees must walk three
+       cuts at once, chains down to a leaf in level 9, width-0 cuts, kind-3 and level-9 internal
+       nodes, and a DSCP cut above the field's width. Port ranges, prefix lengths 1, 31, 127 and
+       above the address width, and masked compares must match at their edges, and ACL_RULE
+       must refuse lengths above the width. ACL_NODE and ACL_ROOT words at both sides of every
+       format check (cut ends of each field, cut widths 8 and 9, child blocks ending at and past
+       the next bank, level-9 internal nodes, kind 3, leaf rows and masks, a root's family) must
+       complete OK or BAD_COMMAND as specified, and a refused word must leave the live tree as it
+       was. Deny with redirect, route path and root errors, bypass and a counting default action
+       must take the first merge row that holds. ACL_SWITCH of tables 0, 31, 32 and 63 under full
+       key rate must split the keys exactly at each commit point, and ACL_VERSION_LO and
+       ACL_VERSION_HI must follow
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route

@@ -286,7 +286,7 @@ def test_acl_switch_by_commit_point():
     result = model.expected(key, 20)
     assert (result.status, result.qos, result.rule_id) == (RES_FORWARD, 4, 1)
     run(model, acl_root(5, 0, 0), commit_point=21)
-    run(model, acl_node(3, 9, acl_internal(4, [(1, 0, 8)])), commit_point=21)
+    run(model, acl_node(3, 9, acl_internal(4, [(1, 0, 4)])), commit_point=21)
     assert model.expected(key, 25).qos == 4
 
 
@@ -298,6 +298,31 @@ def test_acl_command_checks():
     assert model.decide(acl_node(2, 256, 0))[0] == ST_BAD_COMMAND
     assert model.decide(acl_rule(7, 127, FAMILY_IPV6, 0))[0] == ST_OK
     assert model.decide(acl_rule(0, 128, FAMILY_IPV4, 0))[0] == ST_BAD_COMMAND
+    # Node words: cut ends, widths, child blocks, kinds, leaf rows and masks
+    assert model.decide(acl_node(2, 0, acl_internal(0, [(1, 125, 3)])))[0] == ST_OK
+    assert model.decide(acl_node(2, 0, acl_internal(0, [(1, 126, 3)])))[0] == ST_BAD_COMMAND
+    assert model.decide(acl_node(2, 0, acl_internal(0, [(5, 2, 4), (4, 99, 0)])))[0] == ST_OK
+    assert model.decide(acl_node(2, 0, acl_internal(0, [(5, 3, 4)])))[0] == ST_BAD_COMMAND
+    assert model.decide(acl_node(2, 0, acl_internal(0, [(0, 0, 3), (1, 0, 3), (4, 0, 3)])))[0] == ST_BAD_COMMAND
+    assert model.decide(acl_node(8, 0, acl_internal(254, [(4, 0, 1)])))[0] == ST_OK
+    assert model.decide(acl_node(8, 0, acl_internal(255, [(4, 0, 1)])))[0] == ST_BAD_COMMAND
+    assert model.decide(acl_node(9, 0, acl_internal(0, [(4, 0, 1)])))[0] == ST_BAD_COMMAND
+    assert model.decide(acl_node(2, 0, 3))[0] == ST_BAD_COMMAND
+    assert model.decide(acl_node(2, 0, acl_leaf(127, 0xFF00)))[0] == ST_OK
+    assert model.decide(acl_node(2, 0, acl_leaf(128, 1)))[0] == ST_BAD_COMMAND
+    assert model.decide(acl_node(2, 0, acl_leaf(0, 0x1FF)))[0] == ST_BAD_COMMAND
+    # A valid root knows its family, and a root with valid clear is not checked
+    v6_leaf = AclRoot(valid=1, family=FAMILY_IPV6, node=acl_leaf(0, 0x100)).encode()
+    v4_leaf = AclRoot(valid=1, family=FAMILY_IPV4, node=acl_leaf(0, 0x100)).encode()
+    assert model.decide(acl_root(1, 0, v6_leaf))[0] == ST_BAD_COMMAND
+    assert model.decide(acl_root(1, 0, v4_leaf))[0] == ST_OK
+    assert model.decide(acl_root(1, 0, AclRoot(valid=0, node=3).encode()))[0] == ST_OK
+    # Rule prefix lengths within the address width, valid rules only
+    long4 = AclRule(family=FAMILY_IPV4, rule_id=1, rank=1, src_len=33).encode()
+    assert model.decide(acl_rule(0, 0, FAMILY_IPV4, long4))[0] == ST_BAD_COMMAND
+    assert model.decide(acl_rule(0, 0, FAMILY_IPV4, long4 & ~(1 << 255)))[0] == ST_OK
+    long6 = AclRule(family=FAMILY_IPV6, rule_id=1, rank=1, dst_len=129).encode()
+    assert model.decide(acl_rule(0, 0, FAMILY_IPV6, long6))[0] == ST_BAD_COMMAND
     assert UaruModel("small", units=LEGACY_UNITS).decide(acl_switch(1))[0] == ST_UNSUPPORTED
     assert acl_switch(1).opcode == OP_ACL_SWITCH
 

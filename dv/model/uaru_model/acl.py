@@ -127,7 +127,8 @@ class AclRule:
             (self.dst_len, self.dst_prefix, F_DST_ADDR),
         ):
             if length:
-                shift = width - length
+                # A length above the address width compares every bit
+                shift = width - min(length, width)
                 if (key_field(key, field_id, port_class) >> shift) != ((prefix & ((1 << width) - 1)) >> shift):
                     return False
         if not self.src_port_lo <= (key.src_port & 0xFFFF) <= self.src_port_hi:

@@ -586,6 +586,8 @@ class UaruModel:
             if not 2 <= level <= 9 or addr >= sizes["acl_nodes"]:
                 return ST_BAD_COMMAND, None, False
             node = bits(payload, 127, 64)
+            if self._bad_node_word(node, level):
+                return ST_BAD_COMMAND, None, False
             return ST_OK, ("word", MEM_ACL_L2 + level - 2, addr, node, secded.encode(node, 64)), True
         if cmd.opcode == OP_ACL_RULE:
             row = bits(payload, 18, 8)
@@ -600,8 +602,11 @@ class UaruModel:
             table = bits(payload, 5, 0)
             version = bits(payload, 8, 8)
             root = bits(payload, 186, 96)
-            action = AclRoot.decode(root).default_action
-            if bits(root, 90, 90) and action.redirect and not self.valid_route_result(action.target):
+            decoded = AclRoot.decode(root)
+            action = decoded.default_action
+            if decoded.valid and action.redirect and not self.valid_route_result(action.target):
+                return ST_BAD_COMMAND, None, False
+            if decoded.valid and self._bad_node_word(decoded.node, 1, decoded.family):
                 return ST_BAD_COMMAND, None, False
             rules = tuple(getattr(cmd, "rules", ()) or ())
             return ST_OK, ("acl_root", table, version, root, secded.encode(root, 91), rules), True
@@ -666,14 +671,43 @@ class UaruModel:
             return index < self.depth(MEM_ECMP_GROUP)
         return False
 
+    def _bad_node_word(self, node, level, family=None):
+        """The format checks of ACL_NODE (level 2 to 9) and of a valid ACL_ROOT (level 1,
+        family known)."""
+        kind = node & 3
+        if kind == 3:
+            return True
+        if kind == 1:
+            if level == 9:
+                return True
+            widths = 0
+            for number in range(3):
+                cut = (node >> (2 + 14 * number)) & 0x3FFF
+                width, offset, field_id = cut & 0xF, (cut >> 4) & 0x7F, cut >> 11
+                if width and offset + width > ACL_NODE_FIELD_BITS[field_id]:
+                    return True
+                widths += width
+            if widths > 8:
+                return True
+            return ((node >> 44) & 0xFFF) + (1 << widths) > self.depth(MEM_ACL_L2 + level - 1)
+        if kind == 2:
+            mask = (node >> 13) & 0xFFFF
+            if ((node >> 2) & 0x7FF) >= self.depth(MEM_ACL_LANE0) or bin(mask).count("1") > 8:
+                return True
+            return family == FAMILY_IPV6 and (mask >> 8) != 0
+        return False
+
     def _rule_pointers_valid(self, family, word):
-        """ACL_RULE check of the valid rules of a lane word: a redirect target that is a
-        valid route result, and a counted rule id below the rule counters."""
+        """ACL_RULE check of the valid rules of a lane word: prefix lengths within the
+        address width, a redirect target that is a valid route result, and a counted rule id
+        below the rule counters."""
         halves = (word & ((1 << 256) - 1), word >> 256) if family == FAMILY_IPV4 else (word & ((1 << 452) - 1),)
         for half in halves:
             rule = AclRule.decode(family, half)
             if not rule.valid:
                 continue
+            if max(rule.src_len, rule.dst_len) > ADDR_BITS[family]:
+                return False
             if rule.action.redirect and not self.valid_route_result(rule.action.target):
                 return False
             if rule.action.count and rule.rule_id >= self.depth(MEM_RULE_COUNTER):
@@ -1269,6 +1303,10 @@ class UaruModel:
     def acl_active_version(self, table):
         """Active version of an ACL table in the command-order state."""
         return self.head.acl_active.get(table, 0)
+
+
+# Field widths that an ACL_NODE cut is checked against, addresses at 128 bits in both families
+ACL_NODE_FIELD_BITS = (128, 128, 16, 16, 8, 6, 8, 8)
 
 
 def prefix_from_top(family, length, top):
