@@ -843,7 +843,8 @@ def compare_cases():
         (dict(family=v4, src_port_lo=0x1234, src_port_hi=0x5678), False,
          [({"src_port": 0x1233}, 0), ({"src_port": 0x1234}, 1), ({"src_port": 0x3000}, 1), ({"src_port": 0x5678}, 1), ({"src_port": 0x5679}, 0)]),
         (dict(family=v6, dst_port_lo=0, dst_port_hi=0), False, [({"dst_port": 0}, 1), ({"dst_port": 1}, 0), ({"dst_port": 0x8000}, 0)]),
-        (dict(family=v4, dst_port_lo=0xFFFF, dst_port_hi=0xFFFF), False, [({"dst_port": 0xFFFF}, 1), ({"dst_port": 0xFFFE}, 0), ({"dst_port": 0x7FFF}, 0)]),
+        (dict(family=v4, dst_port_lo=0xFFFF, dst_port_hi=0xFFFF), False,
+         [({"dst_port": 0xFFFF}, 1), ({"dst_port": 0xFFFE}, 0), ({"dst_port": 0x7FFF}, 0)]),
         (dict(family=v4, src_port_lo=0x5000, src_port_hi=0x4FFF), False, [({"src_port": 0x4FFF}, 0), ({"src_port": 0x5000}, 0)]),
         (dict(family=v4, src_prefix=top, src_len=1), False, [({"src_addr": top | 0x1234}, 1), ({"src_addr": top - 1}, 0)]),
         (dict(family=v4, dst_prefix=V4_PREFIX, dst_len=31), False,
@@ -859,7 +860,8 @@ def compare_cases():
         (dict(family=v4, proto=0xF6, proto_mask=0x0F), False, [({"proto": 0x06}, 1), ({"proto": 0x16}, 1), ({"proto": 0x07}, 0)]),
         (dict(family=v6, tcp_flags=0x12, tcp_flags_mask=0x12), False, [({"tcp_flags": 0x12}, 1), ({"tcp_flags": 0xFF}, 1), ({"tcp_flags": 0x10}, 0)]),
         (dict(family=v4, dscp=0x3F, dscp_mask=0x20), False, [({"dscp": 0x20}, 1), ({"dscp": 0x3F}, 1), ({"dscp": 0x1F}, 0)]),
-        (dict(family=v6, port_class=0xA5, port_class_mask=0xF0), False, [({"port_class": 0xA0}, 1), ({"port_class": 0xAF}, 1), ({"port_class": 0xB5}, 0)]),
+        (dict(family=v6, port_class=0xA5, port_class_mask=0xF0), False,
+         [({"port_class": 0xA0}, 1), ({"port_class": 0xAF}, 1), ({"port_class": 0xB5}, 0)]),
     ]
 
 
