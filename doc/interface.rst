@@ -1716,14 +1716,87 @@ request that has not been made.
 Pass time
 ~~~~~~~~~
 
-A pass covers every word of every memory with depth, 746,368 words in the full-size build. With no
-keys offered and ``SCRUB_INTERVAL`` at or below 4, a word takes 4 cycles (measured in the small
-build by ``make test``, ``test_faults[faults_scrub_line_rate]``), so a pass takes about 3.0 million
-cycles (7.5 ms at 400 MHz). With a larger interval it takes that many cycles per word, about 47.8
-million cycles (0.12 s) at the reset value of 64. With keys offered in every cycle and
-``SCRUB_TIMER`` = 0 a pass never completes. With a timer T each word takes about T + 6 cycles plus
-the access stage of its memory (5 to 53), and one key slot, so a pass takes roughly 746,368 x (T +
-40) cycles.
+The time a word takes is counted between changes of ``SCRUB_POSITION``. With no keys offered,
+every word of memory id m takes the larger of ``SCRUB_INTERVAL`` and R(m) cycles, with R given in
+the table below. The first two words of each memory are the exception. Together they take from 2
+cycles less to 16 cycles more than two words of that memory. The largest case is the rule counters
+with ``SCRUB_INTERVAL`` at or below 4, whose first two words take 24 cycles.
+
+A pass covers every word of every memory with depth, 746,368 words in the full-size build and
+12,064 in the small build. With ``SCRUB_INTERVAL`` at or below 4 the full-size pass takes
+565,888 x 6 + 98,560 x 5 + 81,920 x 4 = 4,215,808 cycles for the words and at most 704 more for
+the first words of the 44 memories, about 4.22 million cycles (10.5 ms at 400 MHz). At 10 it takes
+about 7.46 million cycles (18.7 ms), and at the reset value of 64 about 47.8 million cycles
+(0.12 s).
+
+With keys offered in every cycle and ``SCRUB_TIMER`` = 0 a pass never completes. With a timer T
+each word takes one key slot and T + 6 cycles plus the access stage of its memory, rounded up to a
+multiple of 8 because its bubble waits for a forced-bubble slot. We measured this at T = 16 only,
+and the table gives those figures. Counter words take at most the figure of stage 53, which is 80
+cycles at T = 16, and their time varies from word to word with the keys (from 26 to 80 cycles in
+the measurement below). With every counter word at 80 cycles a full-size pass at T = 16 takes about 41.2
+million cycles (0.10 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ids
+     - Memories
+     - R (cycles)
+     - Cycles per word, keys in every cycle, T = 16
+   * - 0, 1
+     - Trie roots, trie level 2
+     - 6
+     - 32
+   * - 2 to 4
+     - Trie levels 3 to 5
+     - 6
+     - 40
+   * - 5 to 7
+     - Trie levels 6 to 8
+     - 6
+     - 48
+   * - 8, 9
+     - Trie levels 9 and 10
+     - 6
+     - 56
+   * - 10, 11
+     - Trie level 11, route results
+     - 6
+     - 64
+   * - 12 to 14
+     - Next hops, ECMP groups, ECMP member slots
+     - 6
+     - 72
+   * - 15 to 24
+     - Host table slots, long-prefix golden copy and compare array
+     - 5
+     - 32
+   * - 25, 26
+     - ACL roots, ACL cut level 2
+     - 6
+     - 32
+   * - 27 to 29
+     - ACL cut levels 3 to 5
+     - 6
+     - 40
+   * - 30 to 32
+     - ACL cut levels 6 to 8
+     - 6
+     - 48
+   * - 33 to 41
+     - ACL cut level 9, ACL rule lanes
+     - 6
+     - 56
+   * - 42, 43
+     - Rule and next-hop counters
+     - 4
+     - 80 at most
+
+``make test`` measures these figures in the small build (``test_scrub_rules[scrub_pass_time]``)
+at ``SCRUB_INTERVAL`` 0, 1, 4, 5 and 10 over a whole pass and its wrap, at 64 over ids 0 and 1,
+and with keys at T = 16 over ten words of every memory from its third word on. In the small build
+a pass took 69,301 cycles at 4 or below and 120,646 cycles at 10.
 
 Write-back and the drop rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

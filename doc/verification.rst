@@ -482,9 +482,13 @@ Tests
        words with a single-bit error must never lose the command's data, never undo the inject and,
        for the command that posts nothing, never cost the write-back, with the order of events read
        from the error log. A reset in mid-walk must return the scrub registers and error counters to
-       their reset values and start the walk again at address 0 of id 0. A word must take 4 cycles
-       at idle with SCRUB_INTERVAL 4 or 1, which fails and is marked as an expected failure (see the
-       known issues of the README)
+       their reset values and start the walk again at address 0 of id 0. With no keys offered, every
+       word after the first two of each memory must take exactly the larger of SCRUB_INTERVAL and
+       the memory's read time (6, 5 or 4 cycles) at SCRUB_INTERVAL 0, 1, 4, 5 and 10 over a whole
+       pass and its wrap and at 64 over ids 0 and 1, and the first two words must take from 2 cycles
+       less to 16 more. With keys in every cycle and SCRUB_TIMER 16, ten words of every memory must
+       each take the cycles that the interface specification (Pass time) gives, and a counter word at
+       most 80
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
@@ -751,8 +755,8 @@ Running the tests
 worker per core by default (``make test JOBS=3`` for fewer). It runs 271 of the 273 tests that
 pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 136 top-level
 tests, five of which check the review helpers without a build. That is every test except the one
-marked ``long`` and the netlist test in ``dv/gate``. One test is marked as a strict expected
-failure, ``test_scrub_rules[scrub_pass_time]`` (README known issues). The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
+marked ``long`` and the netlist test in ``dv/gate``. No test is marked as an expected failure.
+The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
 table fill at full size, which simulates several million clocks and runs outside CI with
 ``make hostfill``. The netlist test needs a synthesized netlist and runs from ``make gate``. One
 file runs alone with ``build/venv/bin/python -m pytest dv/top/test_top_reset.py``, and one review

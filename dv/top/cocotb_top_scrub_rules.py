@@ -581,22 +581,195 @@ async def scrub_key_slots(dut):
 
 
 # PASS TIME
+PASS_INTERVALS = (0, 1, 4, 5, 10)
+RESET_INTERVAL = 64
+KEYED_TIMER = 16
+KEYED_WORDS = 10
+KEYS_AHEAD = 12  # words before a memory at which keys resume
+KEYS_SETTLE = 64  # cycles for the idle bubbles to leave the pipeline
+COUNTER_WORD_MAX = 80  # T + 6 + stage 53, rounded up to a forced-bubble slot
+FIRST_WORDS_SLACK = (-2, 16)
+# Cycles per word with keys in every cycle and SCRUB_TIMER 16, by memory id
+KEYED_WORD_CYCLES = (
+    [32, 32, 40, 40, 40, 48, 48, 48, 56, 56, 64, 64, 72, 72, 72]
+    + [32] * 10
+    + [32, 32, 40, 40, 40, 48, 48, 48, 56]
+    + [56] * 8
+)
+
+
+def read_cycles(mem):
+    """Cycles a word takes at idle with SCRUB_INTERVAL at or below this value."""
+    if mem in (MEM_RULE_COUNTER, MEM_NH_COUNTER):
+        return 4
+    if MEM_HOST_SLOT0 <= mem <= MEM_LP_ARRAY:
+        return 5
+    return 6
+
+
+class PositionTrace:
+    """SCRUB_POSITION read on the pins, each read 4 to 7 cycles after the last. The spacing is
+    drawn at random so that the reads fall on every phase of a word. changes[k] = (lo, hi)
+    holds that the walk moved on to word k, counted over passes, at the end of a cycle c with
+    lo < c <= hi."""
+
+    def __init__(self, env, pins):
+        self.env = env
+        self.pins = pins
+        self.changes = {}
+        self.index = None
+        self.edge = None
+        self.passes = 0
+
+    async def sample(self):
+        at = None if self.edge is None else self.edge + self.env.rng.randrange(4, 8)
+        value, response, edge = await self.pins.read(CSR_SCRUB_POSITION, at=at)
+        assert response == OKAY
+        where = walk_index(*position(value))
+        if self.index is not None and where < self.index % WALK_WORDS:
+            self.passes += 1
+        index = self.passes * WALK_WORDS + where
+        if self.edge is not None:
+            for word in range(self.index + 1, index + 1):
+                self.changes[word] = (self.edge, edge)
+        self.index, self.edge = index, edge
+        return index
+
+    async def run_to(self, index, limit):
+        begin = self.env.cycle
+        while await self.sample() < index:
+            assert self.env.cycle - begin < limit, f"the walk did not reach word {index} within {limit} cycles"
+        self.edge = None
+
+
+def phase(trace, first, last, cycles):
+    """(lo, hi) with lo < c_k - k * cycles <= hi for every change k from first to last, or
+    None when no such phase exists."""
+    words = [word for word in range(first, last + 1) if word in trace.changes]
+    assert len(words) >= 4, f"only {len(words)} changes seen between words {first} and {last}"
+    lo = max(trace.changes[word][0] - word * cycles for word in words)
+    hi = min(trace.changes[word][1] - word * cycles for word in words)
+    return (lo, hi) if lo < hi else None
+
+
+def fitting(trace, first, last):
+    return [cycles for cycles in range(1, 200) if phase(trace, first, last, cycles)]
+
+
+def check_memory(trace, base, mem, cycles, label):
+    """Every word of mem from its third on, in the pass that starts at trace word base, takes
+    exactly cycles. Returns the phase of the fit."""
+    start = base + WALK_START[mem]
+    fit = phase(trace, start + 2, start + depth(mem), cycles)
+    assert fit, (
+        f"{label}: words 2 on of memory {mem} do not each take {cycles} cycles "
+        f"(whole cycle counts that fit: {fitting(trace, start + 2, start + depth(mem))})"
+    )
+    return fit
+
+
 @cocotb.test()
 async def scrub_pass_time(dut):
-    """With no keys offered and SCRUB_INTERVAL 4 or 1, a word takes 4 cycles."""
+    """With no keys offered and SCRUB_INTERVAL 0, 1, 4, 5, 10 and 64, every word of memory m
+    takes max(SCRUB_INTERVAL, R(m)) cycles, R being 6, 5 for the host table and long-prefix
+    memories and 4 for the counters, except that the first two words of a memory take from 2
+    cycles less to 16 more. With keys in every cycle and SCRUB_TIMER 16 a word takes T + 6
+    cycles plus the access stage of its memory, rounded up to a multiple of 8, and a counter
+    word at most that."""
     env, _, _ = await start(dut, seed=7107)
-    await scrub_on(env, interval=4)
-    cycles_per_word = {}
-    for interval in (4, 1):
-        assert await env.csr_write(CSR_SCRUB_INTERVAL, interval) == OKAY
-        await env.clocks(100)
-        begin, first = env.cycle, await walk_now(env)
-        await env.clocks(6000)
-        cycles_per_word[interval] = (env.cycle - begin) / (await walk_now(env) - first)
-    env.log.info("cycles per word at SCRUB_INTERVAL 4 and 1: %.2f and %.2f", cycles_per_word[4], cycles_per_word[1])
+    pins = PinCsr(dut, env)
+    totals = {}
+
+    # No keys, one pass and the wrap at each interval
+    for interval in PASS_INTERVALS + (RESET_INTERVAL,):
+        if interval != PASS_INTERVALS[0]:
+            await env.reset()
+        trace = PositionTrace(env, pins)
+        await scrub_on(env, interval)
+        whole = interval != RESET_INTERVAL
+        last_mem = NUM_MEMS - 1 if whole else 1
+        end = WALK_WORDS + WALK_START[1] + 4 if whole else WALK_START[2] + 4
+        await trace.run_to(end, 12 * max(interval, 6) * end)
+        label = f"SCRUB_INTERVAL {interval}"
+        fits = {}
+        for mem in range(last_mem + 1):
+            fits[mem] = check_memory(trace, 0, mem, max(interval, read_cycles(mem)), label)
+        if whole:
+            fits[NUM_MEMS] = check_memory(trace, WALK_WORDS, 0, max(interval, read_cycles(0)), label + ", second pass")
+        for mem in range(1, last_mem + (2 if whole else 1)):
+            cycles = max(interval, read_cycles(mem % NUM_MEMS))
+            before, after = fits[mem - 1], fits[mem]
+            word = WALK_START[mem]
+            previous = max(interval, read_cycles(mem - 1))
+            entered = (before[0] + word * previous + 1, before[1] + word * previous)
+            second = (after[0] + (word + 2) * cycles + 1, after[1] + (word + 2) * cycles)
+            low, high = second[0] - entered[1] - 2 * cycles, second[1] - entered[0] - 2 * cycles
+            env.log.info("%s: memory %d, first two words %d to %d cycles over two of %d",
+                         label, mem % NUM_MEMS, low, high, cycles)
+            assert FIRST_WORDS_SLACK[0] <= low and high <= FIRST_WORDS_SLACK[1], (
+                f"{label}: the first two words of memory {mem % NUM_MEMS} took {low} to {high} cycles "
+                f"over two words of {cycles}"
+            )
+        if whole:
+            pass_cycles = fits[NUM_MEMS][1] - fits[0][1] + WALK_WORDS * max(interval, read_cycles(0))
+            words_only = sum(depth(mem) * max(interval, read_cycles(mem)) for mem in range(NUM_MEMS))
+            totals[interval] = pass_cycles
+            env.log.info("%s: one pass of %d words in %d cycles, %d from the words alone",
+                         label, WALK_WORDS, pass_cycles, words_only)
+            assert NUM_MEMS * FIRST_WORDS_SLACK[0] <= pass_cycles - words_only <= NUM_MEMS * FIRST_WORDS_SLACK[1]
+        assert await env.csr_write(CSR_SCRUB_CONTROL, 0) == OKAY
+
+    # Keys in every cycle and SCRUB_TIMER 16, a few words of every memory
+    await env.reset()
+    regions = await load_table(env)
+    trace = PositionTrace(env, pins)
+    traffic = Traffic(env, AimedKeys(env.rng, regions, tag_base=0x800)).start()
+    await env.clocks(KEYS_SETTLE)
+    await scrub_on(env, interval=1, timer=KEYED_TIMER)
+    window = env.start_window()
+    measured = {}
+    for mem in range(NUM_MEMS):
+        start_word = WALK_START[mem]
+
+        # At idle to a few words before the memory, unless the keys already run there
+        if await walk_now(env) < start_word - KEYS_AHEAD:
+            env.stop_window()
+            assert sum(window.offered) == window.cycles, f"a cycle without a key before memory {mem}"
+            env.key_source.pause = True
+            while await walk_now(env) < start_word - KEYS_AHEAD:
+                pass
+            env.key_source.pause = False
+            await env.clocks(2)
+            window = env.start_window()
+
+        # Words that start after the idle bubbles have left the pipeline
+        settled = window.first_cycle + KEYS_SETTLE
+        while trace.index is None or trace.index < start_word or env.cycle < settled:
+            await trace.sample()
+        first = max(start_word + 2, trace.index + 2)
+        last = first + KEYED_WORDS
+        assert last <= start_word + depth(mem), f"too few words of memory {mem} left to time with keys"
+        await trace.run_to(last + 1, 100 * (KEYED_WORDS + 4))
+        label = f"keys in every cycle, SCRUB_TIMER {KEYED_TIMER}, memory {mem}"
+        if mem in (MEM_RULE_COUNTER, MEM_NH_COUNTER):
+            shortest = [trace.changes[word + 1][0] + 1 - trace.changes[word][1] for word in range(first, last)]
+            longest = [trace.changes[word + 1][1] - 1 - trace.changes[word][0] for word in range(first, last)]
+            measured[mem] = f"{min(longest)} or less to {max(shortest)} or more"
+            assert max(shortest) <= COUNTER_WORD_MAX, f"{label}: a word took {max(shortest)} cycles or more"
+        else:
+            cycles = KEYED_WORD_CYCLES[mem]
+            measured[mem] = fitting(trace, first, last)
+            assert phase(trace, first, last, cycles), (
+                f"{label}: words do not each take {cycles} cycles (whole cycle counts that fit: {measured[mem]})"
+            )
+        trace.changes.clear()
+    env.stop_window()
+    assert sum(window.offered) == window.cycles, "a cycle without a key in the last memory"
+    env.log.info("cycles per word at SCRUB_TIMER %d with keys in every cycle: %s", KEYED_TIMER, measured)
+    env.log.info("pass cycles at idle by SCRUB_INTERVAL: %s", totals)
+    await traffic.stop()
     assert await env.csr_write(CSR_SCRUB_CONTROL, 0) == OKAY
-    for interval, measured in cycles_per_word.items():
-        assert 4.0 <= measured <= 4.4, f"{measured:.2f} cycles per word at SCRUB_INTERVAL {interval}, not 4"
+    await check_counters(env)
     env.finish()
 
 

@@ -9,13 +9,7 @@ SCRUB_CASES = [
     "scrub_key_slots",
     "scrub_writeback_meets_command",
     "scrub_reset_restart",
-    pytest.param(
-        "scrub_pass_time",
-        marks=pytest.mark.xfail(
-            strict=True,
-            reason="a word takes about 6 cycles at idle with SCRUB_INTERVAL 4 or less, where Pass time gives 4",
-        ),
-    ),
+    "scrub_pass_time",
 ]
 
 
