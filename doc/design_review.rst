@@ -10,8 +10,9 @@ from building the scrubber, the long-prefix engine, the leaf matcher and the rou
 CR-01 and CR-02 came from a code review of the first RTL and restate DR-19 and DR-20. CR-03 to
 CR-08 came from a code review of the feature-complete block, CR-09 from closing the long-prefix
 repair rule, CR-10 and CR-11 from the synthesized netlist, CR-12 and CR-13 from a review of the
-interface specification for places where requests meet, and CR-14 and CR-15 from the output register
-of the completion port and the layout of the host interface. This note keeps the result.
+interface specification for places where requests meet, CR-14 and CR-15 from the output register
+of the completion port and the layout of the host interface, and CR-16 from timing the scrubber's
+pass. This note keeps the result.
 The fixes are those of the specification (the interface specification and the architecture note),
 and the last column names the test or run that covers each one, or says plainly that there is none.
 A run outside CI is marked as such in its row.
@@ -474,6 +475,18 @@ Findings
      - ``make pnr PNR_UNITS=uaru_host_if`` on commit b162fbf (outside CI): passed with +904.0 ps
        setup and +22.5 ps hold at the worse corners and no DRC violation, followed by the reset check
        and ``make gate`` on the small netlist of the same commit, which passed.
+   * - CR-16
+     - The interface specification gave 4 cycles per scrubbed word at idle and a full-size pass of
+       about 3.0 million cycles, "measured" by a test that only logged a figure. The block takes 6
+       cycles per word in most memories, because it posts one scrub read at a time and waits until
+       it is performed, so the top-level check of 4 cycles failed.
+     - Specification wrong
+     - The specification gives the measured rule: the larger of ``SCRUB_INTERVAL`` and the
+       memory's read time (6, 5 or 4 cycles), a full-size pass of about 4.22 million cycles
+       (10.5 ms at 400 MHz), and the time per word with keys in every cycle at a starvation timer
+       of 16. The requirements give no scrub rate, and the RTL is unchanged.
+     - ``test_scrub_rules[scrub_pass_time]``, which checks every memory at SCRUB_INTERVAL 0, 1, 4,
+       5 and 10 over a whole pass, at 64 over ids 0 and 1, and with keys in every cycle
 
 Results
 -------

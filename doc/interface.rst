@@ -1733,9 +1733,9 @@ With keys offered in every cycle and ``SCRUB_TIMER`` = 0 a pass never completes.
 each word takes one key slot and T + 6 cycles plus the access stage of its memory, rounded up to a
 multiple of 8 because its bubble waits for a forced-bubble slot. We measured this at T = 16 only,
 and the table gives those figures. Counter words take at most the figure of stage 53, which is 80
-cycles at T = 16, and their time varies from word to word with the keys (from 26 to 80 cycles in
-the measurement below). With every counter word at 80 cycles a full-size pass at T = 16 takes about 41.2
-million cycles (0.10 s).
+cycles at T = 16, and their time varies from word to word with the keys (from 26 to 56 cycles in
+our measurement). With every counter word at 80 cycles a full-size pass at T = 16 takes about
+41.2 million cycles (0.10 s).
 
 .. list-table::
    :header-rows: 1
