@@ -485,6 +485,31 @@ Tests
        their reset values and start the walk again at address 0 of id 0. A word must take 4 cycles
        at idle with SCRUB_INTERVAL 4 or 1, which fails and is marked as an expected failure (see the
        known issues of the README)
+   * - ``test_top_spec_commands::test_spec_commands[...]``
+     - small
+     - Command formats, refusals and commit points under full key rate. Malformed frames of every
+       kind (a late or early ``tlast``, beats fields of 0, 3 and 15, unknown opcodes, a cut MEM_WRITE
+       and a long ACL_RULE) whose discarded beats hold well-formed NH_WRITE and SYNC headers must
+       each give one BAD_COMMAND, leave the next hops unchanged and let the next beat start a
+       command. Every opcode with header bits 15:12 and all reserved payload bits set must act as
+       its clean form. Both sides of every refusal boundary (prefix lengths, route results, next-hop,
+       group, member, node, row and counter indexes, ``slot_base + slot_count``, ACL levels, memory
+       ids and MEM_INJECT bit indexes of 32-, 128- and 512-bit words) must be taken or refused as the
+       command checks say, with commit point 0 for a refusal and no write folded onto another word
+       by a high index or address bit. IPv6 routes in every table must be refused at the same
+       bounds, a refused insert must leave nothing behind, route commands that miss a present route
+       by one VRF, family, length or last prefix bit must complete NOT_FOUND or EXISTS as the prefix
+       rules decide, and HOST_ROUTES and LONG_PREFIX_ROUTES must move only with the commands that
+       completed OK. For each writing opcode on one IPv4 and one IPv6 address, the keys just below
+       and at every commit point must exist and get different results, one command at a time, under
+       completion backpressure and all queued at once. Commands that meet on one next-hop, member,
+       group or root word must take effect in command order. Back-to-back ROUTE_MOD of routes that
+       share a route result word, around an insert and a delete in their node and after a MEM_WRITE
+       of that word, must lose no change on an IPv4 and an IPv6 node. With the trie out of memory
+       for /12, /1 and /20 routes and the long-prefix table full, ROUTE_MOD of every kind of route
+       and ROUTE_DEL, also in dense nodes, must complete OK, refused inserts must leave the tables
+       unchanged for keys aimed at them, and a freed long-prefix entry must take exactly one more
+       route
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
