@@ -510,6 +510,15 @@ Tests
        and ROUTE_DEL, also in dense nodes, must complete OK, refused inserts must leave the tables
        unchanged for keys aimed at them, and a freed long-prefix entry must take exactly one more
        route
+   * - ``test_top_spec_commands::test_spec_commands_group_bounds_full``
+     - full
+     - The group bounds that only the full-size build separates. ECMP_GROUP with a
+       ``slot_count`` of 4,096 must be taken and 4,097 refused with its slots inside the member
+       slots, a slot range ending at slot 65,536 taken and one beyond it or wrapping at 16 bits
+       refused, and group 4,096 refused as a group index and as a route result. Keys through two
+       groups of 4,096 slots must find every refused rewrite left the group as it was, and keys
+       through the first must reach at least 48 of its 64 next hops. The last next hop, member
+       slot, next-hop counter, rule counter, ACL node, rule row and route result word must be taken
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route

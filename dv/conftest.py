@@ -34,7 +34,12 @@ FULL_SIZE = [
 
 # WALL-CLOCK LIMITS
 # Every test on the full-size build, which may wait for that build or make it
-FULL_SIZE_BUILD = {FIRST[0], *FULL_SIZE, "top/test_top_raw.py::test_raw_range_host_full"}
+FULL_SIZE_BUILD = {
+    FIRST[0],
+    *FULL_SIZE,
+    "top/test_top_raw.py::test_raw_range_host_full",
+    "top/test_top_spec_commands.py::test_spec_commands_group_bounds_full",
+}
 
 
 def pytest_addoption(parser):

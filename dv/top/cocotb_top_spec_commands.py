@@ -862,6 +862,82 @@ async def spec_cmd_refusal_boundaries_v6(dut):
     await finish(env)
 
 
+# GROUP BOUNDS OF THE FULL-SIZE BUILD
+@cocotb.test()
+async def spec_cmd_group_bounds_full(dut):
+    """ECMP_GROUP and route result bounds that only the full-size build separates: a
+    slot_count of 4,096 is taken and 4,097 refused with its slot range inside the member
+    slots, slot ranges that end at or one beyond slot 65,536, groups 4,095 and 4,096, and the
+    last next hop, member slot and next-hop counter. Keys through two 4,096-slot groups must
+    keep using them across the refused rewrites."""
+    full = SIZES["full"]
+    members, groups = full["ecmp_member"], full["ecmp_group"]
+    top_base = members - 4096
+    env = UaruEnv(dut, size="full", seed=7110)
+    await env.start()
+    rng = env.rng
+    loader = TableLoader(env)
+    await loader.next_hops({index: next_hop_entry(egress_port=index, rewrite_idx=0x300 + index) for index in range(1, 65)})
+    await loader.run([ecmp_member(slot, 1 + slot % 64) for slot in range(4096)])
+    await loader.run([ecmp_member(top_base + slot, 1 + (slot // 8) % 64) for slot in range(0, 4096, 8)])
+    await loader.run([ecmp_group(1, 0, 4096), ecmp_group(groups - 1, top_base, 4096)])
+    routes = [
+        Route(0, V4, 16, ipv4(10, 1, 0, 0), KIND_ECMP, 1),
+        Route(0, V4, 16, ipv4(10, 2, 0, 0), KIND_ECMP, groups - 1),
+        Route(0, V4, 16, ipv4(10, 3, 0, 0), KIND_NEXT_HOP, 64),
+    ]
+    await loader.routes(routes)
+    regions = [(0, V4, second << 16 | ipv4(10, 0, 0, 0), 16) for second in range(1, 7)]
+    traffic = Traffic(env, AimedKeys(rng, regions, miss_share=0), depth=64).start()
+    env.set_completion_backpressure(ready_random(rng, 0.6))
+    await env.clocks(200)
+
+    last_hop = full["next_hop"] - 1
+    cases = [
+        (ecmp_group(1, 0, 4096), ST_OK),
+        (ecmp_group(1, 0, 4097), ST_BAD_COMMAND),
+        (ecmp_group_raw(1, 0x1FFF << 16), ST_BAD_COMMAND),
+        (ecmp_group(groups - 1, top_base, 4096), ST_OK),
+        (ecmp_group(groups - 1, top_base + 1, 4096), ST_BAD_COMMAND),
+        (ecmp_group(groups - 1, 0xFFFF, 4096), ST_BAD_COMMAND),
+        (ecmp_group(groups - 2, members - 1, 1), ST_OK),
+        (ecmp_group(groups - 2, members - 1, 2), ST_BAD_COMMAND),
+        (ecmp_group(groups, 0, 1), ST_BAD_COMMAND),
+        (ecmp_group(0xFFFF, 0, 1), ST_BAD_COMMAND),
+        (route_add(0, V4, 16, ipv4(10, 4, 0, 0), kind=KIND_ECMP, index=groups - 2), ST_OK),
+        (route_add(0, V4, 16, ipv4(10, 5, 0, 0), kind=KIND_ECMP, index=groups), ST_BAD_COMMAND),
+        (route_mod(0, V4, 16, ipv4(10, 1, 0, 0), kind=KIND_ECMP, index=groups), ST_BAD_COMMAND),
+        (nh_write(last_hop, next_hop_entry(egress_port=0xEE, rewrite_idx=0xFFFF, punt=1)), ST_OK),
+        (ecmp_member(members - 1, last_hop), ST_OK),
+        (route_add(0, V4, 16, ipv4(10, 6, 0, 0), index=last_hop), ST_OK),
+        (counter_read(MEM_NH_COUNTER, last_hop), ST_OK),
+        (counter_read(MEM_NH_COUNTER, last_hop + 1), ST_BAD_COMMAND),
+        (counter_read(MEM_RULE_COUNTER, full["rule_counters"] - 1), ST_OK),
+        (counter_read(MEM_RULE_COUNTER, full["rule_counters"]), ST_BAD_COMMAND),
+        (acl_node(9, full["acl_nodes"] - 1, 0), ST_OK),
+        (acl_rule(7, full["acl_rows"] - 1, V6, 0), ST_OK),
+        (mem_read(MEM_ROUTE_RESULT, full["result"] - 1), ST_OK),
+        (mem_read(MEM_ROUTE_RESULT, full["result"]), ST_BAD_COMMAND),
+    ]
+    for number, (command, _) in enumerate(cases):
+        command.tag = 0x7A00 + number
+    records = await env.run_commands([command for command, _ in cases], limit=200_000)
+    expect(records, [status for _, status in cases])
+    for record in records:
+        if record.completion.status == ST_BAD_COMMAND:
+            assert record.completion.commit_point == 0, f"{record.command}: refused with commit point {record.completion.commit_point}"
+    await env.clocks(2_000)
+    await traffic.stop()
+    for group_index in (1, groups - 2, groups - 1):
+        await read_word(env, MEM_ECMP_GROUP, group_index, tag=0x7AF0)
+
+    # Keys through group 1 must have reached members across its 4,096 slots
+    hops = {record.result.next_hop for record in env.sb.records if record.key.dst_addr >> 16 == ipv4(10, 1, 0, 0) >> 16}
+    env.log.info("keys through group 1 reached %d of its 64 next hops", len(hops))
+    assert len(hops) >= 48, f"keys through group 1 reached only {len(hops)} of its 64 next hops"
+    await finish(env)
+
+
 # ROUTE_MOD AND ROUTE_DEL IN FULL TABLES
 @cocotb.test()
 async def spec_cmd_mod_when_full(dut):

@@ -18,3 +18,7 @@ COMMAND_CASES = [
 @pytest.mark.parametrize("case", COMMAND_CASES)
 def test_spec_commands(case):
     run_top("small", "cocotb_top_spec_commands", case)
+
+
+def test_spec_commands_group_bounds_full():
+    run_top("full", "cocotb_top_spec_commands", "spec_cmd_group_bounds_full")
