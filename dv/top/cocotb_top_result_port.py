@@ -6,7 +6,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from builder import KeyMaker, TableLoader, random_plan
 from env import UaruEnv
 from pin_access import PinCsr
-from review_support import Traffic
+from review_support import StreamHold, Traffic
 from uaru_model.consts import CSR_BUBBLES, CSR_KEYS_LO, CSR_RESULTS_LO, FAMILY_IPV4, FAMILY_IPV6, LATENCY
 
 VRFS = [0, 5]
@@ -93,13 +93,18 @@ class ResultPort:
         self.key_edges = []  # key accepted
         self.refused = []  # key offered, tready low
         self.transfers = []  # result handed over
-        self.stalls = []  # tvalid high, tready low
         self.rises = []  # (edge, tready) where tvalid rose
         self.errors = []
+        self.hold = StreamHold(dut, "m_result_axis", self.error)
         # The sink sleeps while paused, so only the falling-edge writes below reach tready
         env.result_sink.pause = True
         cocotb.start_soon(self._watch())
         cocotb.start_soon(self._drive())
+
+    @property
+    def stalls(self):
+        """Edges with tvalid high and tready low."""
+        return self.hold.stall_edges
 
     def error(self, text):
         self.errors.append(text)
@@ -141,17 +146,13 @@ class ResultPort:
             return handle._handle.get_signal_val_binstr
 
         key_valid, key_ready = reader(dut.s_key_axis_tvalid), reader(dut.s_key_axis_tready)
-        valid, ready = reader(dut.m_result_axis_tvalid), reader(dut.m_result_axis_tready)
-        data, last = reader(dut.m_result_axis_tdata), reader(dut.m_result_axis_tlast)
-        held = None
         while True:
             await RisingEdge(dut.clk)
             if env.in_reset:
-                held = None
+                self.hold.clear()
                 continue
             edge = env.cycle
             offered, taken = key_valid() == "1", key_ready() == "1"
-            shown, moved = valid() == "1", ready() == "1"
 
             # Key intake against the keys outstanding before this edge
             outstanding = self.accepted - self.handed
@@ -159,17 +160,9 @@ class ResultPort:
                 self.error(f"edge {edge}: s_key_axis_tready {int(taken)} with {outstanding} keys outstanding")
 
             # Stream rules of the result port
-            beat = (data(), last()) if shown else None
-            if held is not None:
-                if not shown:
-                    self.error(f"edge {edge}: m_result_axis_tvalid fell while the result of edge {edge - 1} waited")
-                elif beat != held:
-                    self.error(f"edge {edge}: m_result_axis_tdata or tlast changed while tvalid was high and tready low")
-            held = beat if shown and not moved else None
+            shown, moved = self.hold.sample(edge)
             if shown and not self.valid_before:
                 self.rises.append((edge, moved))
-            if shown and not moved:
-                self.stalls.append(edge)
 
             if offered:
                 if taken:

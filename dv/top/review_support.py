@@ -289,47 +289,81 @@ async def check_counters(env):
     assert seen == expected, f"KEYS, RESULTS, COMMANDS, COMPLETIONS read {seen}, the testbench counted {expected}"
 
 
-# COMPLETION PORT HOLD
+# STREAM PORT HOLD
 MAX_HOLD_ERRORS = 20
 
 
-class CompletionHold:
-    """Checks at every edge that m_cpl_axis keeps tvalid, tdata and tlast while tready is low,
-    and counts the stalls that fall inside a completion of more than one beat."""
+class StreamHold:
+    """Hold rule of the stream port named port: a beat shown with tready low is shown again
+    at the next edge with the same tdata and tlast. The owner calls sample() at every edge out
+    of reset and clear() in reset, and report() gets the text of each broken hold. The edges
+    of the stalls are kept, and inner_stall_edges keeps those of a beat after the first of
+    its packet."""
+
+    def __init__(self, dut, port, report):
+        self.port = port
+        self.report = report
+        self.valid, self.ready, self.data, self.last = (
+            getattr(dut, f"{port}_{name}")._handle.get_signal_val_binstr for name in ("tvalid", "tready", "tdata", "tlast")
+        )
+        self.stall_edges = []
+        self.inner_stall_edges = []
+        self.clear()
+
+    def clear(self):
+        self.held = None
+        self.beat = 0
+
+    def sample(self, edge):
+        """Checks edge against the beat held at the edge before and returns tvalid and tready."""
+        shown, moved = self.valid() == "1", self.ready() == "1"
+        beat = (self.data(), self.last()) if shown else None
+        if self.held is not None:
+            if not shown:
+                self.report(f"edge {edge}: {self.port}_tvalid fell while beat {self.beat} of its packet waited from edge {edge - 1}")
+            elif beat != self.held:
+                self.report(
+                    f"edge {edge}: {self.port}_tdata or tlast changed while tvalid was high and tready low "
+                    f"(beat {self.beat} of its packet)"
+                )
+        self.held = beat if shown and not moved else None
+        if shown and not moved:
+            self.stall_edges.append(edge)
+            if self.beat:
+                self.inner_stall_edges.append(edge)
+        if shown and moved:
+            self.beat = 0 if beat[1] == "1" else self.beat + 1
+        return shown, moved
+
+
+class CompletionHold(StreamHold):
+    """StreamHold of m_cpl_axis on its own coroutine, which keeps the first MAX_HOLD_ERRORS
+    errors and counts the stalls, and those inside a completion of more than one beat."""
 
     def __init__(self, dut, env):
+        super().__init__(dut, "m_cpl_axis", self._error)
         self.dut = dut
         self.env = env
         self.errors = []
-        self.stalls = 0
-        self.inner_stalls = 0
         cocotb.start_soon(self._run())
 
-    async def _run(self):
-        dut = self.dut
-        valid = dut.m_cpl_axis_tvalid._handle.get_signal_val_binstr
-        ready = dut.m_cpl_axis_tready._handle.get_signal_val_binstr
-        data = dut.m_cpl_axis_tdata._handle.get_signal_val_binstr
-        last = dut.m_cpl_axis_tlast._handle.get_signal_val_binstr
-        held = None
-        beat = 0
-        while True:
-            await RisingEdge(dut.clk)
-            if self.env.in_reset:
-                held, beat = None, 0
-                continue
-            now = (valid(), data(), last())
-            if held is not None and now != held and len(self.errors) < MAX_HOLD_ERRORS:
-                text = f"cycle {self.env.cycle}: m_cpl_axis changed while tready was low (beat {beat} of its completion)"
-                self.errors.append(text)
-                self.env.log.error(text)
-            held = None
-            if now[0] == "1":
-                if ready() == "1":
-                    beat = 0 if now[2] == "1" else beat + 1
-                else:
-                    held = now
-                    self.stalls += 1
-                    if beat:
-                        self.inner_stalls += 1
+    @property
+    def stalls(self):
+        return len(self.stall_edges)
 
+    @property
+    def inner_stalls(self):
+        return len(self.inner_stall_edges)
+
+    def _error(self, text):
+        if len(self.errors) < MAX_HOLD_ERRORS:
+            self.errors.append(text)
+            self.env.log.error(text)
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.env.in_reset:
+                self.clear()
+                continue
+            self.sample(self.env.cycle)

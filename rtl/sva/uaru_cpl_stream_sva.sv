@@ -38,6 +38,18 @@ module uaru_cpl_stream_sva
 );
 
   logic [QueueDepth-1:0] written_q;
+  logic                  cpl_bad_end;
+
+  // Completion status from the port
+  uaru_cpl_status_sva u_cpl_status (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_cpl_axis_tvalid(m_cpl_axis_tvalid),
+      .m_cpl_axis_tready(m_cpl_axis_tready),
+      .m_cpl_axis_tdata (m_cpl_axis_tdata),
+      .m_cpl_axis_tlast (m_cpl_axis_tlast),
+      .cpl_bad_end      (cpl_bad_end)
+  );
 
   // Entries written since reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -93,9 +105,11 @@ module uaru_cpl_stream_sva
   assert property (@(posedge clk) disable iff (!rst_n) port_end |=> cpl_csr_sent);
   assert property (@(posedge clk) disable iff (!rst_n) !port_end |=> !cpl_csr_sent);
 
-  // The bad flag rides only on a valid last beat, so its pulse is the handover
+  // BAD-COMMAND PULSE
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_csr_bad_sent == cpl_bad_end);
+
+  // The bad flag rides only on a valid last beat
   assert property (@(posedge clk) disable iff (!rst_n) out_bad_q |-> m_cpl_axis_tvalid && m_cpl_axis_tlast);
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_csr_bad_sent == (port_end && out_bad_q));
 
   // RETIREMENT FLAG
   // A flag cleared means its entry holds a pushed wait sequence.

@@ -47,17 +47,25 @@ module uaru_host_if_sva
   localparam int unsigned OutstandingW = 8;
 
   localparam int unsigned IrqBadCommand = 3;
+  localparam int unsigned RecordDepth = 4;  // writes accepted ahead of their effect
+  localparam int unsigned RecordPtrW = $clog2(RecordDepth);
+  localparam int unsigned RecordCountW = $clog2(RecordDepth + 1);
 
-  logic        [OutstandingW-1:0] outstanding_q;
-  logic                           cmd_end;
-  logic                           cpl_end;
-  logic                           cpl_first_q;
-  cmd_status_e                    cpl_status_q;
-  cmd_status_e                    cpl_status;
-  /* verilator lint_off UNUSEDSIGNAL */
-  cpl_header_t                    cpl_header;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                           bad_end;
+  logic [OutstandingW-1:0] outstanding_q;
+  logic                    cmd_end;
+  logic                    cpl_end;
+  logic                    bad_end;
+  logic                    aw_fire;
+  logic                    w_fire;
+  logic                    write_effect;
+  logic [    CsrAddrW-1:2] aw_word_q     [RecordDepth];
+  logic [ RecordDepth-1:0] w_bad_bit_q;
+  logic [  RecordPtrW-1:0] aw_ptr_q;
+  logic [  RecordPtrW-1:0] w_ptr_q;
+  logic [  RecordPtrW-1:0] effect_ptr_q;
+  logic [RecordCountW-1:0] aw_count_q;
+  logic [RecordCountW-1:0] w_count_q;
+  logic                    irq_bad_clear;
 
   // COMMAND STREAM
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,28 +151,86 @@ module uaru_host_if_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     s_csr_axil_rresp != 2'b01 && s_csr_axil_rresp != 2'b11);
 
+  // WRITE RECORD
+  // AW and W handshakes pair up in order, and either channel can run ahead of
+  // the other by several writes. Each write takes effect in the first cycle
+  // after both its handshakes in which no B response is pending.
+  assign aw_fire = s_csr_axil_awvalid && s_csr_axil_awready;
+  assign w_fire = s_csr_axil_wvalid && s_csr_axil_wready;
+  assign write_effect = aw_count_q != '0 && w_count_q != '0 && !s_csr_axil_bvalid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ptr_q   <= '0;
+      aw_count_q <= '0;
+    end else if (aw_fire || write_effect) begin
+      if (aw_fire) aw_ptr_q <= aw_ptr_q + 1'b1;
+      if (aw_fire != write_effect) aw_count_q <= aw_fire ? aw_count_q + 1'b1 : aw_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_ptr_q   <= '0;
+      w_count_q <= '0;
+    end else if (w_fire || write_effect) begin
+      if (w_fire) w_ptr_q <= w_ptr_q + 1'b1;
+      if (w_fire != write_effect) w_count_q <= w_fire ? w_count_q + 1'b1 : w_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) effect_ptr_q <= '0;
+    else if (write_effect) effect_ptr_q <= effect_ptr_q + 1'b1;
+  end
+
+  // Entries are read only after their handshake has written them
+  always_ff @(posedge clk) begin
+    if (aw_fire) aw_word_q[aw_ptr_q] <= s_csr_axil_awaddr[CsrAddrW-1:2];
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_fire) w_bad_bit_q[w_ptr_q] <= s_csr_axil_wstrb[0] && s_csr_axil_wdata[IrqBadCommand];
+  end
+
+  // Record depth, a limit of this checker and not of the port
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_fire |-> aw_count_q != RecordCountW'(RecordDepth));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_fire |-> w_count_q != RecordCountW'(RecordDepth));
+
+  // B rises exactly after each effect and falls after its transfer
+  assert property (@(posedge clk) disable iff (!rst_n) write_effect |=> s_csr_axil_bvalid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !write_effect && !s_csr_axil_bvalid |=> !s_csr_axil_bvalid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_csr_axil_bvalid && s_csr_axil_bready |=> !s_csr_axil_bvalid);
+
   // BAD-COMMAND INTERRUPT
-  // The status sits in the first beat of a completion.
-  assign cpl_header = cpl_header_t'(m_cpl_axis_tdata);
+  uaru_cpl_status_sva u_cpl_status (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_cpl_axis_tvalid(m_cpl_axis_tvalid),
+      .m_cpl_axis_tready(m_cpl_axis_tready),
+      .m_cpl_axis_tdata (m_cpl_axis_tdata),
+      .m_cpl_axis_tlast (m_cpl_axis_tlast),
+      .cpl_bad_end      (bad_end)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cpl_first_q <= 1'b1;
-    else if (m_cpl_axis_tvalid && m_cpl_axis_tready) cpl_first_q <= m_cpl_axis_tlast;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cpl_status_q <= ST_OK;
-    else if (m_cpl_axis_tvalid && m_cpl_axis_tready && cpl_first_q)
-      cpl_status_q <= cpl_header.status;
-  end
-
-  assign cpl_status = cpl_first_q ? cpl_header.status : cpl_status_q;
-  assign bad_end = cpl_end && cpl_status == ST_BAD_COMMAND;
+  // Address bits 1:0 do not select the word on the 32-bit bus
+  assign irq_bad_clear = write_effect && {aw_word_q[effect_ptr_q], 2'b00} == CsrIrqStatus &&
+      w_bad_bit_q[effect_ptr_q];
 
   // IRQ_STATUS bit 3 is set by the edge that hands over the last beat, and only by it
   assert property (@(posedge clk) disable iff (!rst_n) bad_end |=> csr_irq_status[IrqBadCommand]);
   assert property (@(posedge clk) disable iff (!rst_n)
     !bad_end && !csr_irq_status[IrqBadCommand] |=> !csr_irq_status[IrqBadCommand]);
+
+  // A W1C clears the bit unless a handover sets it in the same cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+    irq_bad_clear && !bad_end |=> !csr_irq_status[IrqBadCommand]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !irq_bad_clear && csr_irq_status[IrqBadCommand] |=> csr_irq_status[IrqBadCommand]);
 
   // MAINTENANCE REQUEST
   assert property (@(posedge clk) disable iff (!rst_n)
