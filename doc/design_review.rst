@@ -463,8 +463,9 @@ Findings
        which costs one gate (+1,907.1 ps before placement in the host interface alone).
      - ``test_spec_regs[regs_bad_command_irq_cycle]`` and ``test_spec_regs[regs_bad_command_irq]``,
        the host interface checker's assertions that a BAD_COMMAND handover sets the bit at the next
-       edge and that nothing else sets it, and the completion checker's assertion that the pulse
-       equals the handover of a bad last beat.
+       edge, that nothing else sets it, that a write of 1 to it clears it unless a handover sets it
+       in the same cycle and that it holds otherwise, and the completion checker's assertion that the
+       pulse equals the handover of a last beat whose completion carries BAD_COMMAND.
    * - CR-15
      - The host interface's detailed router grows past 12 GB in its first iteration at the small
        build, so beside other layouts or a synthesis it is killed or must be stopped, and the unit
