@@ -76,7 +76,7 @@ cleared by a falling edge before any clock edge, whatever its initial state. Wit
 set to a file name, every port is written to that file in the run folder after each rising edge,
 one line per cycle counted from the release of ``rst_n``, so that two runs can be compared with diff.
 
-Two builds are used. The full-size build (``build/top_full``) runs the five top-level tests marked
+Two builds are used. The full-size build (``build/top_full``) runs the six top-level tests marked
 full in the table below, which measure the requirement's figures or need full-size tables. The
 small build (``build/top_small``, with ``UARU_SIZE_SMALL`` defined) has the same formats and latency
 with far smaller tables, so init takes about 2,100 cycles instead of 131,000 and a bank can be
@@ -877,8 +877,8 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 271 of the 273 tests that
-pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 136 top-level
+worker per core by default (``make test JOBS=3`` for fewer). It runs 315 of the 317 tests that
+pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 180 top-level
 tests, five of which check the review helpers without a build. That is every test except the one
 marked ``long`` and the netlist test in ``dv/gate``. No test is marked as an expected failure.
 The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
@@ -919,7 +919,7 @@ Per-test limit
 ~~~~~~~~~~~~~~
 
 ``make test`` and ``make coverage`` give every test 1,800 s of wall-clock time (``TEST_TIMEOUT``),
-and each of the five tests on the full-size top-level build 3,600 s (``FULL_SIZE_TIMEOUT``, set as a
+and each of the six tests on the full-size top-level build 3,600 s (``FULL_SIZE_TIMEOUT``, set as a
 mark in ``dv/conftest.py``). The limit does not count the test's Verilator build or its wait for
 another worker that builds the same folder. ``dv/conftest.py`` stops the timer for the build and
 starts it again with the time that was left. A test past its limit fails with
