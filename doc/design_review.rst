@@ -95,7 +95,13 @@ Findings
      - ``acl[uc3_acl_replace]``: a 300-rule table is swapped for a rebuilt one whose kept rules
        change their action, under traffic, and every key is checked against the version that its
        number and the switch's commit point give. The old tree is then overwritten and no key is
-       affected.
+       affected. ``test_spec_tables[tables_acl_leaf]`` points four leaves at one row with different
+       slot masks, in IPv4 rows (two rules per lane word) and IPv6 rows, and takes the default
+       action from the root word. ``test_top_review_rows::test_review_rows[dr05_rule_slots_full]``
+       fills every slot of the small build's 128 rows at once, 1,792 rules and a catch-all rule
+       copied into each of 256 leaves that share rows two by two, and a key aimed at each slot hits
+       the rule it holds. No test loads a full-size table near 16K rules, so the capacity at full
+       size rests on the row count (2,048) of the interface specification.
    * - DR-06
      - 8 x 8K host slots for 64K routes is full load. A 2-way, 4-slot cuckoo table fails near 98% load,
        and a single move chain of 8 fails first at about 49K routes.
@@ -182,8 +188,9 @@ Findings
      - Data corruption
      - Every command access, reads included, is performed in posting order in a bubble no older than
        the one of the previous access. A read after a write therefore sees it.
-     - ``review[dr13_shared_result_word]``: two ROUTE_MOD of routes whose results share one result
-       word, back to back under traffic, then lookups of both routes.
+     - ``review[dr13_shared_result_word]``: twelve rounds of two to four ROUTE_MOD, back to back
+       under traffic, of four /24 routes of one level-4 node, whose results share one result word at
+       four results per word. Every key is checked by commit point.
    * - DR-14
      - Parity on a long-prefix flop entry misses a double error, and one flipped bit makes the entry
        miss for every IPv6 key it covers until the scrubber comes by.
@@ -192,7 +199,8 @@ Findings
        immediate repair request from the golden copy.
      - ``unit_fault[long_prefix_errors]``: one and two bits are injected into a compare entry under
        full traffic. One bit changes no result, two bits give LOOKUP_ERROR only to IPv6 keys
-       without a host hit, and MEM_READ shows the reloaded entry within 500 clocks.
+       without a host hit, and MEM_READ shows the reloaded entry within 500 clocks. Each inject
+       leaves exactly one entry, in the corrected or the uncorrectable log.
    * - DR-15
      - A profile that names one ACL table of a single family leaves a dual-stack ingress class with no
        defined ACL for the other family.
@@ -357,12 +365,13 @@ Findings
        compiled at -O1. ``make ci`` runs lint, elab, coverage, formal and mutants beside each other
        on six cores or more and one after another on fewer, and the mutant runs skip the baselines
        that the suite already runs.
-     - ``.ci/run`` on a clean clone. The landing runs of commits 24b409a (227 tests) and 328e5ac
-       (232 tests) passed in 1,767 s and 1,907 s on a machine whose core count was not recorded.
-       The run of commit 328e5ac under ``taskset -c 0,1``, beside a whole-block synthesis and
-       layouts on the other six cores, passed every step but took 7,597 s, over the 120-minute
-       limit, so the 2-core case is missed (README known issues). Apart from the netlist test of
-       ``make gate``, the full-size host table fill (``make hostfill``) is the one test left out of CI.
+     - ``.ci/run`` on a clean clone. The run of commit 167e607, which has the release RTL, passed
+       every step on eight cores in 1,121 s (264 tests, 37 mutant rows and every proof). The tests
+       added since then were not in that run. The run of commit 328e5ac under ``taskset -c 0,1``,
+       beside a whole-block synthesis and layouts on the other six cores, passed every step but took
+       7,597 s, over the 120-minute limit, so the 2-core case is missed (README known issues). Apart
+       from the netlist test of ``make gate``, the full-size host table fill (``make hostfill``) is
+       the one test left out of CI.
    * - CR-08
      - A long-prefix entry planted with MEM_WRITE is not in the engine's free-entry bitmap, and a
        leaf row beyond the rule rows aliases a row in range.

@@ -193,6 +193,13 @@ Tests
      - none
      - The trie walk, trie shape and error log helpers of ``review_support.py`` against hand-worked
        values
+   * - ``test_top_review_rows::test_review_rows[...]``
+     - small
+     - Design review rows whose named tests left part of their case unchecked. Every slot of the
+       128 rule rows is filled at once (DR-05): a root that cuts the top destination byte names 256
+       leaves, two per row through their slot masks, each with seven rules of its own and a copy of
+       one catch-all rule. A key aimed at each of the 2,048 slots must hit the rule that the slot
+       holds
    * - ``test_top_gaps::test_gap[...]``
      - small
      - Single-bit errors in a trie node, a result word and a member slot corrected under traffic with
