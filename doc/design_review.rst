@@ -114,7 +114,8 @@ Findings
        ``dv/model/tests/test_route_tables.py`` fills the full-size table with 65,536 random host
        routes in the model of the search. On the RTL the full-size fill runs only in
        ``make hostfill`` (``test_cuckoo_fill_full``, marked ``long``), outside ``make test`` and CI,
-       and the README gives its figures.
+       and the README gives its figures. It passed on commit 4e70085, which has the release RTL, in
+       19 minutes with those figures (65,536 routes OK, no TABLE_FULL, 489 moves).
    * - DR-07
      - A scrubber that takes one bubble per 1,024 cycles lets only 1,023 keys in per 1,024 clocks.
      - Requirement missed
