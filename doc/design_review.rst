@@ -200,8 +200,9 @@ Findings
        immediate repair request from the golden copy.
      - ``unit_fault[long_prefix_errors]``: one and two bits are injected into a compare entry under
        full traffic. One bit changes no result, two bits give LOOKUP_ERROR only to IPv6 keys
-       without a host hit, and MEM_READ shows the reloaded entry within 500 clocks. Each inject
-       leaves exactly one entry, in the corrected or the uncorrectable log.
+       without a host hit, and MEM_READ shows the reloaded entry within 500 clocks. The one-bit
+       inject leaves exactly one corrected log entry and no uncorrectable one, and the two-bit
+       inject exactly one uncorrectable entry.
    * - DR-15
      - A profile that names one ACL table of a single family leaves a dual-stack ingress class with no
        defined ACL for the other family.
