@@ -107,7 +107,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Keys per clock with the scrubber on | 1 | 2,999 keys in 2,999 clocks | `make test` (`test_faults[faults_scrub_line_rate]`) |
 | Scrubber pass with no keys offered, full size | none given | 6, 5 or 4 cycles per word by memory at `SCRUB_INTERVAL` 4 or below (exact in the small build), so about 4.22 million cycles (10.5 ms at 400 MHz) for the 746,368 words | `make test` (`test_scrub_rules[scrub_pass_time]`) |
 | Host table fill, small build | none of its own | first TABLE_FULL at 492 of 512 slots | `make test` (`dv/unit/cuckoo`) |
-| Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), no TABLE_FULL, 489 cuckoo moves, 98.0 clocks per insert on average, worst 263 | `make hostfill` (`test_fill_64k`) |
+| Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), no TABLE_FULL, 489 cuckoo moves, 98.0 clocks per insert on average, worst 263; the same counts again on commit 4e70085, whose RTL is the release RTL | `make hostfill` (`test_fill_64k`) |
 | Host insert time at 50 % load, full size, last 1,024 inserts to 49,152 routes | use case 2 averages at most 1,600 clocks per update | 99.5 clocks average, worst 167, one move | `make hostfill` (`test_near_full`) |
 | Host insert time at 90 % load, full size, last 1,024 inserts to 88,474 routes | use case 2 averages at most 1,600 clocks per update | 336.7 clocks average, worst 2,407 (49 bucket reads), 691 moves, no TABLE_FULL | `make hostfill` (`test_near_full`) |
 | Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +538.2 ps at WC, 1,400,467 cells and 3,337 macros, on the RTL of commit 328e5ac. The current RTL differs in the bad-command interrupt path only, and has not been through `make synth` (see Known issues) | `make synth` |
