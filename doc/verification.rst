@@ -587,6 +587,21 @@ Tests
        must take the first merge row that holds. ACL_SWITCH of tables 0, 31, 32 and 63 under full
        key rate must split the keys exactly at each commit point, and ACL_VERSION_LO and
        ACL_VERSION_HI must follow
+   * - ``test_top_spec_acl::test_spec_acl[...]``
+     - small
+     - Init and ACL rules that the other cases leave open. MEM_READ of all 12,064 words right
+       after init must return the all-zero codeword, with no error counted or logged. ACL_SWITCH
+       under full key rate, with ACL_VERSION_LO or ACL_VERSION_HI read on the pins every few
+       cycles, must change the register exactly at stage 1 of the bubble before key number commit
+       point, and reads must land on that cycle and on the one before. ACL_ROOT rewrites of the
+       active version of an IPv4 and an IPv6 table, among an old tree, a new tree and a root with
+       valid clear, must split the keys exactly at each commit point. Node, root and IPv6 rule
+       words with their reserved bits set must complete OK and read back as sent. Uncorrectable
+       lane words that no key reads (other lanes of a leaf's row, a leaf without slots, the row
+       behind an empty node, a root with valid clear, a profile without the ACL) must raise no
+       error event, while control keys reading one broken lane must each add one to
+       ECC_UNCORRECTABLE in one log entry. ACL_RULE of rows 128 to 2,047 must complete
+       BAD_COMMAND and leave the aliased rows and their keys unchanged
    * - ``test_top_spec_commands::test_spec_commands[...]``
      - small
      - Command formats, refusals and commit points under full key rate. Malformed frames of every
