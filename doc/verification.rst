@@ -598,8 +598,8 @@ Tests
        valid clear, must split the keys exactly at each commit point. Node, root and IPv6 rule
        words with their reserved bits set must complete OK and read back as sent. Uncorrectable
        lane words that no key reads (other lanes of a leaf's row, a leaf without slots, the row
-       behind an empty node, a root with valid clear, a profile without the ACL) must raise no
-       error event, while control keys reading one broken lane must each add one to
+       behind an empty node, a root with valid clear, a profile without the ACL, lanes that IPv6
+       mask bits 14:8 would name) must raise no error event, while control keys reading one broken lane must each add one to
        ECC_UNCORRECTABLE in one log entry. ACL_RULE of rows 128 to 2,047 must complete
        BAD_COMMAND and leave the aliased rows and their keys unchanged
    * - ``test_top_spec_commands::test_spec_commands[...]``

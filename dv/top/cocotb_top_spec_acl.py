@@ -299,7 +299,7 @@ async def acl_reserved_stored(dut):
 # LANES THAT A KEY DOES NOT READ
 LANE_TABLE4, LANE_TABLE6, LANE_TABLE_OFF = 14, 15, 16
 CLASS_LANE4, CLASS_LANE6, CLASS_LANE_OFF, CLASS_ACL_NONE = 22, 23, 24, 25
-LANE_BASE = 150
+LANE_BASE, LANE_BASE_V6 = 150, 160
 ROW_READ, ROW_CONTROL, ROW_NONE, ROW_OFF, ROW_V6 = 60, 61, 62, 63, 64
 CONTROL_LANE = 1
 
@@ -314,10 +314,11 @@ def region_rule(family, region, rule_id, qos, slot):
 async def acl_unread_lanes(dut):
     """Uncorrectable words planted in every lane that a key does not read: the other seven
     lanes of a leaf's row, all lanes of a leaf with no slot, of row 0 behind an empty node,
-    of the row named by a root with valid clear, and of the rows of a table whose profile does
-    not enable the ACL. Keys through all of them must get their rule or the default action and
-    raise no error event. Control keys reading one broken lane must get LOOKUP_ERROR, each adding
-    exactly one to ECC_UNCORRECTABLE and merging into one log entry."""
+    of the row named by a root with valid clear, of the rows of a table whose profile does not
+    enable the ACL, and the lanes that an IPv6 leaf's mask bits 14:8 would name. Keys through
+    all of them must get their rule or the default action and raise no error event. Control
+    keys reading one broken lane must get LOOKUP_ERROR, each adding exactly one to
+    ECC_UNCORRECTABLE and merging into one log entry."""
     env, loader, entries = await setup(dut, seed=6105)
     rng = env.rng
     await default_routes(loader)
@@ -331,7 +332,9 @@ async def acl_unread_lanes(dut):
     commands += [acl_node(2, LANE_BASE + index, word) for index, word in enumerate(children)]
     root_node = acl_internal(LANE_BASE, [(F_DST_ADDR, 30, 2)])
     commands.append(root_command(LANE_TABLE4, FAMILY_IPV4, root_node, [rule_read, rule_control], AclAction(qos=DEFAULT_QOS)))
-    commands.append(root_command(LANE_TABLE6, FAMILY_IPV6, acl_leaf(ROW_V6, 1 << 3), [rule_v6], AclAction(qos=DEFAULT_QOS)))
+    # IPv6 mask bits 15:8 name no lane, so slots 8 to 14 must not read lanes 0 to 6
+    commands.append(acl_node(2, LANE_BASE_V6, acl_leaf(ROW_V6, (1 << 3) | 0x7F00)))
+    commands.append(root_command(LANE_TABLE6, FAMILY_IPV6, acl_internal(LANE_BASE_V6, []), [rule_v6], AclAction(qos=DEFAULT_QOS)))
     off_root = AclRoot(valid=0, family=FAMILY_IPV4, default_action=AclAction(deny=1, qos=8), node=acl_leaf(ROW_OFF, 0xFFFF))
     commands.append(acl_root(LANE_TABLE_OFF, 0, off_root.encode()))
 
