@@ -54,7 +54,9 @@ Ports
      - Level interrupt, high while any enabled interrupt status bit is set
 
 All AXI4-Stream ports follow the usual rules. A source holds ``tvalid`` and its data until ``tready``.
-Fields marked reserved must be written as zero and read as zero.
+Reserved fields of keys, results, command headers and registers must be written as zero, and the
+block returns them as zero. The words of the ACL commands and of MEM_WRITE are table words, and they
+are stored as given, reserved bits included (see ACL commands and Raw access).
 
 Reset and initialization
 ------------------------
@@ -329,6 +331,13 @@ returns to L for every key accepted after the stall ends.
 - ``s_key_axis_tready`` depends only on internal state, never combinationally on an input.
 - Keys accepted but not yet handed over on the result port never exceed L + 1. When the result port
   stalls, ``s_key_axis_tready`` falls once that limit is reached, so no result is ever dropped.
+
+Table accesses are placed by pipeline stage. A key accepted in cycle t is at stage n in cycle t + n.
+A maintenance bubble takes the place of a key in one intake cycle, with ``s_key_axis_tready`` low,
+and moves down the pipeline in key order, so its stage n is n cycles after that intake cycle. Every
+table memory has a fixed access stage, given with its table. A maintenance access performed by a
+bubble therefore falls between the key accepted before the bubble and the key accepted after it, and
+that key order sets the commit points (see Ordering and visibility).
 
 Commands
 --------
