@@ -440,6 +440,10 @@ The next-hop entry is ``egress_port`` in bits 7:0, ``rewrite_idx`` in 23:8, ``dr
 indexes in member slots ``slot_base`` to ``slot_base + slot_count - 1``. Weights are expressed by
 repeating a member in several slots, so a rebalance rewrites only the slots whose member changes.
 
+Software must write the reserved bits of both entries as zero, but the block does not check them.
+NH_WRITE and ECMP_GROUP store the whole 32-bit entry as given, reserved bits included, so MEM_READ
+returns them under check bits computed over all 32 bits. Keys ignore them.
+
 Command checks
 ~~~~~~~~~~~~~~
 
@@ -455,6 +459,7 @@ after it as a new header. Other BAD_COMMAND cases:
   depth.
 - ECMP_MEMBER: a next-hop index at or above the next-hop depth.
 - ACL_NODE, ACL_ROOT, ACL_RULE: see ACL commands.
+- COUNTER_READ: see Counters.
 - MEM_READ, MEM_WRITE: a memory id that names no built memory, or an address at or above its depth.
 - MEM_INJECT: see Scrubber and error injection.
 

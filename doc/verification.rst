@@ -464,6 +464,24 @@ Tests
        an uncorrectable trie node at level 2, 3 or 4 must complete ECC_ERROR, and every ALLOC_FREE
        read in the cycle in which that completion's ``tvalid`` rises must hold its value from
        before the command
+   * - ``test_top_spec_alloc::test_spec_alloc[...]``
+     - small
+     - Allocator rules at exhaustion, and the reserved bits of next-hop and group entries. With
+       level 2 exhausted by /12 routes, and again with the route result memory exhausted by
+       routes of lengths 1 to 6, a ROUTE_ADD completing OUT_OF_MEMORY is repeated once per
+       allocator, and every ALLOC_FREE read in the cycle in which its completion's ``tvalid``
+       rises must hold the value from before the command. The root, level 2 and route result
+       words must read the same by MEM_READ afterwards, and keys must see the table unchanged.
+       Every ALLOC_FREE must read its bank depth less 127 after init. With level 2 filled until
+       an insert that needs a block of 64 is refused, and again until an insert of one word is
+       refused (ALLOC_FREE[0] must then read 0), a delete from a block of 64 nodes must complete
+       OK and leave ALLOC_FREE[0] unchanged at its completion and after the detached block
+       refills the reserve, and inserts that need a block of 64 must still be refused. Emptying
+       six VRFs of one node each must give back between one and six words, inserts of one word
+       each must then fill them, and further deletes at exhaustion must complete OK. NH_WRITE
+       with bits 31:26 set and ECMP_GROUP with bits 31:29 set must read back as written under
+       check bits over all 32 bits, and keys through them must get the model's results, which
+       use the fields alone
    * - ``test_top_irq_rules::test_irq_rules[...]``
      - small
      - IRQ_STATUS bit 3 and ``irq`` at the edge that hands over a BAD_COMMAND completion, with the
