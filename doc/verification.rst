@@ -482,6 +482,24 @@ Tests
        with bits 31:26 set and ECMP_GROUP with bits 31:29 set must read back as written under
        check bits over all 32 bits, and keys through them must get the model's results, which
        use the fields alone
+   * - ``test_top_spec_limits::test_spec_limits[...]``
+     - small
+     - Table limits, VRF decoding and a reset with the clock stopped. With both buckets of one
+       host route holding four IPv4 and four IPv6 routes, and with the long-prefix table holding
+       16 IPv6 routes, an IPv4 /32, an IPv6 /128 and an IPv6 /100 insert must complete
+       TABLE_FULL, and every ALLOC_FREE, HOST_ROUTES, LONG_PREFIX_ROUTES and CUCKOO_MOVES read in
+       the cycle in which the completion's ``tvalid`` rises must hold its value from before the
+       command. The host slots and both long-prefix copies must read the same by MEM_READ, and
+       keys must see the tables unchanged. With level 2 exhausted by IPv6 /12 routes, refused
+       IPv6 inserts must leave ALLOC_FREE, the roots, level 2 and the route results unchanged,
+       and deletes at exhaustion must complete OK (a known issue, run as a strict xfail). VRFs 0,
+       1, 2, 4 to 128, 0x55 and 0xAA hold the same routes of both families with their own next
+       hops, and keys must reach only their own VRF's next hops, with NO_ROUTE in VRFs one bit
+       away. The same must hold when a profile with ``vrf_override`` set gives the VRF. With the
+       clock stopped and traffic in flight, every ready and valid output and ``irq`` must fall
+       with ``rst_n`` and stay low after release, and when the clock resumes init must end within
+       2,112 cycles with the registers at their reset values and keys from key 0 equal to the
+       model
    * - ``test_top_irq_rules::test_irq_rules[...]``
      - small
      - IRQ_STATUS bit 3 and ``irq`` at the edge that hands over a BAD_COMMAND completion, with the

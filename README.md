@@ -156,6 +156,12 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   sub-modules (about 32,000 cells in all, the host table's slot compares among them) has no layout,
   and a bank and the level logic that reads it are separate pieces, so the path between them is
   checked against the port budget on each side and not as a whole.
+- `test_top_spec_limits::test_spec_limits[ipv6_trie_out_of_memory]` fails (strict xfail). A
+  ROUTE_DEL from a block of 64 level 2 nodes with no free block of 64, the first delete to take the
+  reserve, stops the simulation on the reclaim queue checker's push order assertion when it runs
+  about 90,000 cycles after reset. In variants run outside the suite, the same delete about 30,000
+  cycles after reset completed OK, as did a delete that needs no reserve block after 70,000 idle
+  cycles, and IPv4 routes failed the same way.
 - A four-state simulation of a synthesized netlist can read a false unknown where ABC shares logic
   between a memory's maintenance address and a lookup address built from flops that hold X. The
   netlist of commit 9395878 failed `make gate` that way (traced and proved, CR-11). The lookup and
