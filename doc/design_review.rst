@@ -11,8 +11,8 @@ CR-01 and CR-02 came from a code review of the first RTL and restate DR-19 and D
 CR-08 came from a code review of the feature-complete block, CR-09 from closing the long-prefix
 repair rule, CR-10 and CR-11 from the synthesized netlist, CR-12 and CR-13 from a review of the
 interface specification for places where requests meet, CR-14 and CR-15 from the output register
-of the completion port and the layout of the host interface, and CR-16 from timing the scrubber's
-pass. This note keeps the result.
+of the completion port and the layout of the host interface, CR-16 from timing the scrubber's
+pass, and CR-17 from a top-level test of deletes at exhaustion. This note keeps the result.
 The fixes are those of the specification (the interface specification and the architecture note),
 and the last column names the test or run that covers each one, or says plainly that there is none.
 A run outside CI is marked as such in its row.
@@ -322,7 +322,8 @@ Findings
        register the middle of their row multiplexer.
      - ``dv/unit/common`` ``test_sram`` (tile arrangements against an array model), every top-level
        test with L = 56, and, outside CI, ``make synth`` of the whole full-size block on commit
-       328e5ac (every memory's macro inputs +1,206.2 ps or more before placement, synthesis note).
+       ffb0c03, the release RTL (every memory's macro inputs +1,247.2 ps or more before placement,
+       synthesis note).
    * - CR-04
      - The long-prefix array corrected, masked and compared all 128 entries in one cycle, and its
        unit synthesis never finished.
@@ -418,11 +419,8 @@ Findings
        handshake at the last transfer of a burst and at one and two clocks after it, and the host
        interface checker. Outside CI, the port-group lines of the synthesis report on the small
        netlist of commit 80ff6c4 (synthesis note, section Port groups of the small build), and
-       ``make synth`` on commit 328e5ac: +538.2 ps, every port group +1,590.2 ps or more. That run
-       predates commit b162fbf, which sets IRQ_STATUS bit 3 from ``m_cpl_axis_tready`` in the
-       handover cycle. ``make synth SYNTH_SIZE=small SYNTH_UNIT=uaru_host_if`` times that path at
-       +1,907.1 ps through one cell and every port group of the host interface at +1,696.0 ps or
-       more. The host interface layout (``uaru_host_if`` in ``make pnr``) passed on commit b162fbf
+       ``make synth`` on commit ffb0c03, the release RTL: +522.3 ps, every port group +1,551.9 ps
+       or more, and ``m_cpl_axis_tready`` into IRQ_STATUS bit 3 at +1,920.8 ps through one cell. The host interface layout (``uaru_host_if`` in ``make pnr``) passed on commit b162fbf
        (CR-15).
    * - CR-11
      - The small netlist of commit 9395878 failed the gate-level test in Icarus: 344 cycles after init,
@@ -471,7 +469,8 @@ Findings
        read with its AR handshake in cycle h returned 0.
      - Requirement missed (specified timing)
      - The pulse is the handover itself, the output register's bad flag and ``m_cpl_axis_tready``,
-       which costs one gate (+1,907.1 ps before placement in the host interface alone).
+       which costs one gate (+1,907.1 ps before placement in the host interface alone, +1,920.8 ps in
+       the whole block).
      - ``test_spec_regs[regs_bad_command_irq_cycle]`` and ``test_spec_regs[regs_bad_command_irq]``,
        the host interface checker's assertions that a BAD_COMMAND handover sets the bit at the next
        edge, that nothing else sets it, that a write of 1 to it clears it unless a handover sets it
@@ -499,6 +498,17 @@ Findings
        of 16. The requirements give no scrub rate, and the RTL is unchanged.
      - ``test_scrub_rules[scrub_pass_time]``, which checks every memory at SCRUB_INTERVAL 0, 1, 4,
        5 and 10 over a whole pass, at 64 over ids 0 and 1, and with keys in every cycle
+   * - CR-17
+     - A ROUTE_DEL at exhaustion, run about 90,000 cycles after reset, stopped the simulation on the
+       reclaim queue checker's push-order assertion. The checker compared the new push's bubble
+       sequence number with the last push since reset, and the 16-bit numbers had wrapped past half
+       their range since then, so a later push read as an earlier one.
+     - Checker wrong
+     - The order of pushes is checked only while an earlier push is still held, because the queue
+       releases in order and an empty queue has nothing to order against. The formal runs assume
+       the same, weaker, rule. The RTL is unchanged.
+     - ``test_spec_limits[ipv6_trie_out_of_memory]``, which deletes at exhaustion after about
+       90,000 cycles, and ``reclaim_queue.prove`` in ``make formal`` with the weaker assumption
 
 Results
 -------
@@ -516,8 +526,7 @@ one says so:
 - ``make synth``, and the flow's ``synth`` step on one unit or on the small build, as the synthesis
   note gives them
 
-The last whole-block ``make synth`` ran on commit 328e5ac. The RTL has changed since in one place,
-the completion stream's bad-command pulse (commit b162fbf). The host interface's own synthesis,
-its layout, the reset check and ``make gate`` ran on that RTL, and the whole-block ``make synth``
-did not. A test that fails is listed in the known issues of the README
+The last whole-block ``make synth`` ran on commit ffb0c03, whose RTL is the release RTL (that of
+b162fbf). The host interface's own synthesis, its layout, the reset check and ``make gate`` ran on
+the same RTL. A test that fails is listed in the known issues of the README
 with its reason.

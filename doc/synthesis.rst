@@ -187,16 +187,10 @@ Results
 Whole block at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The RTL has changed since this run in one place. The completion stream's bad-command pulse became
-the handover itself (an AND of the output register's bad flag and ``m_cpl_axis_tready``) in commit
-b162fbf, and that path is timed under Host interface alone below. ``make synth`` has not run on the
-RTL of b162fbf.
-
-``make synth`` ran on the RTL of commit 328e5ac, which adds the resets of
-the lookup and intake registers and the entry count parameter of the long-prefix array to the port
-changes, pointer range checks, repair marks and packed profile ports. It shared the machine with five
-unit layouts and a CI run on two cores, so Yosys took 2 h 52 min of wall time (9,383 s of CPU time)
-and 7.1 GB, and the report 2 min and 5.6 GB.
+``make synth`` ran on commit ffb0c03, whose RTL is the release RTL (that of b162fbf, with the
+completion stream's bad-command pulse at the handover). It shared the machine with the top-level
+tests of other work at a load average of up to 10, so Yosys took 1 h 31 min of wall time (5,739 s of
+CPU time) and 7.2 GB, and the report 1 min and 5.6 GB. The whole target took 1 h 35 min.
 
 .. list-table::
    :header-rows: 1
@@ -204,18 +198,21 @@ and 7.1 GB, and the report 2 min and 5.6 GB.
    * - Figure
      - Value
    * - Standard cells
-     - 1,400,467 (197,760.3 um2)
+     - 1,402,397 (197,911.9 um2)
    * - Macros
      - 3,337 (5,219,058.3 um2): 1,376 fakeram7_2048x39, 1,922 fakeregfile_128x64, 35
        fakeram7_128x64, 2 fakeram7_256x256, 2 fakeregfile_64x64
    * - Total area
-     - 5,416,818.6 um2
+     - 5,416,970.3 um2
    * - Worst setup slack at WC, 2,500 ps, before placement
-     - +538.2 ps, no negative slack
+     - +522.3 ps, no negative slack
 
 The worst path runs from register to register, through the carry chain of the CSR block's 64-bit
-result counter into ``results_q[63]``, and the key counter's chain follows at +544.5 ps. The same
-path had +583.3 ps in the run of commit 24b409a. No port path is among the worst endpoints.
+key counter into ``keys_q[63]``, and the result counter's chain follows at +566.1 ps. The run of
+commit 328e5ac, before the interrupt change, had the result counter worst at +538.2 ps with 1,400,467
+cells. The two counters are the same logic, and ABC maps their OR chains a little differently from
+run to run. No port path is among the worst endpoints. ``m_cpl_axis_tready`` reaches IRQ_STATUS bit 3
+through one AO21 cell at +1,920.8 ps.
 
 .. list-table::
    :header-rows: 1
@@ -224,62 +221,61 @@ path had +583.3 ps in the run of commit 24b409a. No port path is among the worst
      - Pins
      - Worst setup slack
    * - ``u_host_if`` (the CSR counters)
-     - 13,121
-     - +538.2 ps
+     - 13,118
+     - +522.3 ps
    * - ``u_scrub``
      - 830
-     - +747.7 ps
+     - +739.5 ps
    * - ``u_route_lookup`` (trie, host table, long-prefix compare)
      - 165,239
-     - +782.9 ps
+     - +805.5 ps
    * - ``u_route_engine``
      - 153,663
-     - +816.4 ps
-   * - ``u_nexthop``
-     - 7,665
-     - +895.3 ps
-   * - ``u_acl_walk``
-     - 21,405
-     - +922.1 ps
-   * - ``u_stats``
-     - 303,204
-     - +951.7 ps
+     - +835.9 ps
    * - ``u_fabric``
      - 6,338
-     - +1,035.9 ps
-   * - ``u_acl_cmd``
-     - 2,188
-     - +1,256.3 ps
+     - +898.2 ps
+   * - ``u_acl_walk``
+     - 21,405
+     - +954.9 ps
+   * - ``u_nexthop``
+     - 7,665
+     - +1,008.6 ps
+   * - ``u_stats``
+     - 303,204
+     - +1,030.3 ps
    * - ``u_acl_leaf``
      - 42,773
-     - +1,258.0 ps
+     - +1,258.1 ps
+   * - ``u_acl_cmd``
+     - 2,188
+     - +1,269.2 ps
    * - ``u_key_intake``
      - 3,532
-     - +1,352.1 ps
-   * - Flops with generated names
-     - 44
-     - +1,583.9 ps
+     - +1,346.6 ps
    * - ``u_result_out``
      - 1,272
-     - +1,590.2 ps
+     - +1,551.9 ps
+   * - Flops with generated names
+     - 44
+     - +1,552.9 ps
    * - ``u_mem_inject``
      - 2,176
-     - +1,640.0 ps
+     - +1,593.2 ps
    * - ``u_counter_exec``
      - 282
-     - +1,694.8 ps
+     - +1,712.1 ps
    * - ``u_reset_sync``
      - 6
      - +2,370.8 ps
 
-Five units have more register data pins than in the run of commit 24b409a (the route lookup
-165,239 against 153,075), which we have not traced. The macro inputs of every memory meet with at least
-+1,206.2 ps: the trie banks from +1,206.2 ps (level 8) to +1,411.7 ps (level 11), the 192-tile
-level-4 bank +1,232.2 ps, the trie root +1,431.8 ps, the route result memory +1,321.6 ps, the host
-slot banks +1,287.5 ps or more, the long-prefix golden copy +1,550.8 ps, the ACL lanes +1,326.9 ps or
-more, the ACL levels +1,443.8 ps or more, the next-hop, group and member memories +1,451.7 ps or
-more, the allocator maps +1,814.3 ps or more, the result FIFO +2,143.2 ps and the 1,536- and 384-tile
-counter banks +2,026.5 ps. The report gives one line per memory and per unit.
+The macro inputs of every memory meet with at least +1,247.2 ps: the trie banks from +1,247.2 ps
+(level 3) to +1,404.2 ps (level 11), the 192-tile level-4 bank +1,269.3 ps, the trie root
++1,342.2 ps, the route result memory +1,294.1 ps, the host slot banks +1,320.8 ps or more, the
+long-prefix golden copy +1,503.6 ps, the ACL lanes +1,313.6 ps or more, the ACL levels +1,457.4 ps
+or more, the next-hop, group and member memories +1,489.4 ps or more, the allocator maps
++1,785.4 ps or more, the result FIFO +2,143.2 ps and the 1,536- and 384-tile counter banks
++2,026.5 ps. The report gives one line per memory and per unit.
 
 .. list-table::
    :header-rows: 1
@@ -288,20 +284,20 @@ counter banks +2,026.5 ps. The report gives one line per memory and per unit.
      - Inputs to registers, depth
      - Registers to outputs, depth
    * - Key
-     - +1,715.1 ps, 6 (``s_key_axis_tvalid`` to ``credit_count_q``)
-     - +1,856.0 ps, 1
+     - +1,768.5 ps, 5 (``s_key_axis_tvalid`` to ``credit_count_q``)
+     - +1,870.2 ps, 1
    * - Result
-     - +1,590.2 ps, 9 (``m_result_axis_tready`` to ``head_q``)
+     - +1,551.9 ps, 9 (``m_result_axis_tready`` to ``head_q``)
      - +1,738.4 ps, 3
    * - Command
-     - +1,777.2 ps, 4 (``s_cmd_axis_tvalid`` to ``last_count_q``)
+     - +1,777.0 ps, 4 (``s_cmd_axis_tvalid`` to ``last_count_q``)
      - +1,844.2 ps, 2
    * - Completion
-     - +1,690.3 ps, 6 (``m_cpl_axis_tready`` to ``reserved_q``)
-     - +1,833.0 ps, 1
+     - +1,661.2 ps, 8 (``m_cpl_axis_tready`` to ``used_q``)
+     - +1,841.7 ps, 1
    * - CSR
      - +1,779.9 ps, 5 (``s_csr_axil_wvalid`` to ``w_data_q``)
-     - +1,821.6 ps, 2
+     - +1,818.7 ps, 2
    * - Interrupt
      - none
      - +1,881.9 ps, 1

@@ -492,7 +492,7 @@ Tests
        command. The host slots and both long-prefix copies must read the same by MEM_READ, and
        keys must see the tables unchanged. With level 2 exhausted by IPv6 /12 routes, refused
        IPv6 inserts must leave ALLOC_FREE, the roots, level 2 and the route results unchanged,
-       and deletes at exhaustion must complete OK (a known issue, run as a strict xfail). VRFs 0,
+       and deletes at exhaustion, about 90,000 cycles after reset, must complete OK. VRFs 0,
        1, 2, 4 to 128, 0x55 and 0xAA hold the same routes of both families with their own next
        hops, and keys must reach only their own VRF's next hops, with NO_ROUTE in VRFs one bit
        away. The same must hold when a profile with ``vrf_override`` set gives the VRF. With the

@@ -179,7 +179,8 @@ module uaru_reclaim_queue_sva
 
   assign env_push_stable = !(push_wait_q &&
       !(engine_reclaim_push_valid && push_entry == push_prev_q));
-  assign env_push_order = !(push_accept && pushed_q && !seq_ge(
+  // Sequence numbers wrap, so the order is checked only against a push still held
+  assign env_push_order = !(push_accept && pushed_q && held_q != '0 && !seq_ge(
       engine_reclaim_push_seq, last_seq_q
   ));
 

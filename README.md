@@ -110,9 +110,9 @@ All figures below come from the runs of this release unless the row says otherwi
 | Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), no TABLE_FULL, 489 cuckoo moves, 98.0 clocks per insert on average, worst 263; the same counts again on commit 4e70085, whose RTL is the release RTL | `make hostfill` (`test_fill_64k`) |
 | Host insert time at 50 % load, full size, last 1,024 inserts to 49,152 routes | use case 2 averages at most 1,600 clocks per update | 99.5 clocks average, worst 167, one move | `make hostfill` (`test_near_full`) |
 | Host insert time at 90 % load, full size, last 1,024 inserts to 88,474 routes | use case 2 averages at most 1,600 clocks per update | 336.7 clocks average, worst 2,407 (49 bucket reads), 691 moves, no TABLE_FULL | `make hostfill` (`test_near_full`) |
-| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +538.2 ps at WC, 1,400,467 cells and 3,337 macros, on the RTL of commit 328e5ac. The current RTL differs in the bad-command interrupt path only, and has not been through `make synth` (see Known issues) | `make synth` |
+| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +522.3 ps at WC, 1,402,397 cells and 3,337 macros, on commit ffb0c03, whose RTL is the release RTL; `m_cpl_axis_tready` to IRQ_STATUS bit 3 +1,920.8 ps through one cell | `make synth` |
 | Completion ready to IRQ_STATUS bit 3, host interface alone, small build, before placement | 0 ps or more at 2,500 ps | +1,907.1 ps at WC through one cell; the unit's worst +1,100.0 ps, every port group +1,696.0 ps or more (34,567 cells, commit 546a992) | `make synth SYNTH_SIZE=small SYNTH_UNIT=uaru_host_if` |
-| Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +538.2 ps or more (the host interface's CSR counters; every other unit +747.7 ps or more); every memory's macro inputs +1,206.2 ps or more; every port group +1,590.2 ps or more (commit 328e5ac) | `make synth` |
+| Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +522.3 ps or more (the host interface's CSR counters; every other unit +739.5 ps or more); every memory's macro inputs +1,247.2 ps or more; every port group +1,551.9 ps or more (commit ffb0c03, the release RTL) | `make synth` |
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit b162fbf (711,185 cells), whose RTL is the current RTL, and before on those of c1a57dd and 80ff6c4 | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit b162fbf (711,185 cells), the current RTL, in 22 minutes; on that of c1a57dd (710,528 cells) with 300 keys of both families and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; also passed on the netlists of 80ff6c4 and 61f348a. The unknown `tvalid` of the 9395878 netlist was traced to a false unknown of four-state simulation (see Known issues) | `make gate` |
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 27 of the 38 layout units passed with the current SDC, `uaru_host_if` (commit b162fbf: +904.0 ps setup and +28.2 ps hold at WC, 17.6 GB), `uaru_buddy_alloc.l4`, `uaru_ecc_ram.trie_l4`, `uaru_nexthop` and `uaru_key_intake` among them (worst setup +310.4 ps, `uaru_trie_level.l2` at WC; worst hold +3.3 ps, `uaru_ecc_ram.trie_l4` at BC; no DRC violation). 11 have not passed: they were killed out of memory, stopped, cut off or not run; see `doc/synthesis.rst` | `make pnr PNR_UNITS=...` |
@@ -133,7 +133,7 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
 ## Known issues
 
 - Timing after placement of the full-size block has not been run. `make synth` times it before
-  placement only (+538.2 ps), and the units are laid out one by one at the small build.
+  placement only (+522.3 ps), and the units are laid out one by one at the small build.
 - `m_result_axis_tready` still passes 9 cells (the pop, the load choice, fanout buffers and the
   enable multiplexers of the result FIFO's head registers) before its first register, at +1,590.2 ps
   before placement. A version that builds the next head state for both pop cases from registers and
@@ -147,21 +147,12 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   needs more memory than its die area predicts on the larger units (6.0 GB to 7.3 GB on units of
   20,000 to 25,000 cells, and 17.6 GB on the host interface, which passed alone on the machine), so
   these layouts need the machine to themselves or in pairs.
-- `make synth` has not run on the release RTL. Its figure (+538.2 ps) is from commit 328e5ac, and
-  the RTL has changed since in one path only, the completion port's ready into IRQ_STATUS bit 3,
-  which the host interface's own synthesis times at +1,907.1 ps through one cell.
-  The six units above 40,000 cells are laid out as sub-module units, the host table as one of its
+- The six units above 40,000 cells are laid out as sub-module units, the host table as one of its
   eight slot banks and the long-prefix array at half its entries (`uaru_long_prefix_array.half`,
   24,903 cells), so every piece is below 40,000 cells. The logic of the parents outside their
   sub-modules (about 32,000 cells in all, the host table's slot compares among them) has no layout,
   and a bank and the level logic that reads it are separate pieces, so the path between them is
   checked against the port budget on each side and not as a whole.
-- `test_top_spec_limits::test_spec_limits[ipv6_trie_out_of_memory]` fails (strict xfail). A
-  ROUTE_DEL from a block of 64 level 2 nodes with no free block of 64, the first delete to take the
-  reserve, stops the simulation on the reclaim queue checker's push order assertion when it runs
-  about 90,000 cycles after reset. In variants run outside the suite, the same delete about 30,000
-  cycles after reset completed OK, as did a delete that needs no reserve block after 70,000 idle
-  cycles, and IPv4 routes failed the same way.
 - A four-state simulation of a synthesized netlist can read a false unknown where ABC shares logic
   between a memory's maintenance address and a lookup address built from flops that hold X. The
   netlist of commit 9395878 failed `make gate` that way (traced and proved, CR-11). The lookup and
