@@ -67,6 +67,7 @@ from uaru_model.consts import (
 
 VRFS = [0, 3, 17, 200]
 BUDGET_CLOCKS = 1600
+SHARED_SLOTS = 16  # two way-0 and two way-1 host buckets
 PORT_CLASS = 0x5A
 
 # Ingress classes of the use-case tables
@@ -233,9 +234,15 @@ def host_and_long_prefix_updates(rng, plan, colliding, count, next_hops, long_pr
     long_held = sum(1 for route in present.values() if route.family == FAMILY_IPV6 and 64 < route.length < 128)
     crafted = [Route(9, FAMILY_IPV4, 32, address, KIND_NEXT_HOP, rng.choice(next_hops)) for address in colliding]
     waiting = list(crafted)
+    peak = 0
     while len(commands) < count:
         draw = rng.random()
-        if draw < 0.35 and waiting:
+        # Near the end, add colliding routes until one more is held than the shared buckets have
+        # slots, so that every seed makes at least one add find the table full.
+        held = sum(1 for route in crafted if route.ident() in present)
+        peak = max(peak, held)
+        short = peak <= SHARED_SLOTS and count - len(commands) <= SHARED_SLOTS + 1 - held
+        if (draw < 0.35 or short) and waiting:
             route = waiting.pop(0)
             commands.append(route.add())
             present[route.ident()] = route
@@ -399,8 +406,8 @@ async def uc2_route_changes(dut):
         if record.command.opcode in (OP_ROUTE_ADD, OP_ROUTE_DEL) and info.get("vrf") == 9:
             ident = info["prefix"]
             if record.command.opcode == OP_ROUTE_ADD:
-                if len(held) >= 16:
-                    assert record.completion.status == ST_TABLE_FULL, f"{record.command} completed {record.completion.status_name} with 16 colliding routes held"
+                if len(held) >= SHARED_SLOTS:
+                    assert record.completion.status == ST_TABLE_FULL, f"{record.command} completed {record.completion.status_name} with {len(held)} colliding routes held"
                     full_when_due += 1
                 elif record.completion.status == ST_OK:
                     held.add(ident)
