@@ -445,10 +445,16 @@ async def order_insert_limits(dut):
     rng = env.rng
     table = HostTable(HOST_BUCKETS)
     clusters = [Cluster(rng, table, number) for number in range(8)]
-    moves = pick_pair(table, clusters, CSR_MOVE_LIMIT, 1)
+
+    # Some draws have no pair, so more clusters are drawn until both pairs are found
+    while True:
+        moves = pick_pair(table, clusters, CSR_MOVE_LIMIT, 1)
+        rest = [cluster for number, cluster in enumerate(clusters) if moves and number not in (moves[1], moves[3])]
+        budget = pick_pair(table, rest, CSR_BUCKET_BUDGET, 3)
+        if (moves and budget) or 3 * len(clusters) + 3 > HOST_BUCKETS:
+            break
+        clusters.append(Cluster(rng, table, len(clusters)))
     assert moves, "no two clusters hold routes that need the same move limit above 1"
-    rest = [cluster for number, cluster in enumerate(clusters) if number not in (moves[1], moves[3])]
-    budget = pick_pair(table, rest, CSR_BUCKET_BUDGET, 3)
     assert budget, "no two clusters hold routes that need the same bucket budget above 3"
     used = [clusters[moves[1]], clusters[moves[3]], rest[budget[1]], rest[budget[3]]]
     env.log.info("move limit %d, bucket budget %d decide the inserts", moves[0], budget[0])
