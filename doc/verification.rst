@@ -935,8 +935,8 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 326 of the 328 tests that
-pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 191 top-level
+worker per core by default (``make test JOBS=3`` for fewer). It runs 330 of the 332 tests that
+pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 195 top-level
 tests, five of which check the review helpers without a build. That is every test except the one
 marked ``long`` and the netlist test in ``dv/gate``. No test is marked as an expected failure.
 The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
