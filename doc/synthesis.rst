@@ -1202,6 +1202,17 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 9
      - 17 min, 4.5 GB
      - Passed at the first attempt, with ``NUM_CORES=3`` beside one other layout
+   * - ``uaru_ecc_ram.acl_lane``
+     - ffb0c03
+     - 17,490
+     - 9 fakeram7_128x64
+     - 16,761.2 um2, 32.5 %
+     - +792.3 ps, +1,418.1 ps
+     - +43.4 ps, +26.1 ps
+     - 0
+     - 2,911
+     - 33 min, 9.5 GB
+     - Passed at the first attempt, with ``NUM_CORES=3`` beside one other layout
 
 The first attempt of ``uaru_acl_cmd`` met hold with the estimated parasitics after global routing,
 so no buffer was inserted, and missed it by 0.2 ps at WC with the extracted ones. The flow now
@@ -1213,7 +1224,7 @@ They shared the machine with the whole-block synthesis of the same commit, a CI 
 up to four other layouts. Their wall time is the sum of both parts without the wait. The next-hop
 row includes about 30 minutes in which we held its router stopped while memory ran short.
 
-28 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
+29 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
 tall core at 50 %, whose router peaked at 6.8 GB where the square core of its earlier attempts took
 more than 9 GB.
 
@@ -1234,7 +1245,7 @@ These have not passed:
   detailed router with 8,854 violations open.
 - ``uaru_ecc_ram.trie_root``. Its first attempt was stopped by us in global routing at the end of a
   working day, and its second was cut off when the machine was shut down, with its log lost.
-- Not run: ``uaru_ecc_ram.acl_lane``, ``uaru_route_walk``,
+- Not run: ``uaru_route_walk``,
   ``uaru_maint_arbiter``, ``uaru_ecc_ram.lp_golden``, ``uaru_counter_bank.rule``,
   ``uaru_counter_bank.next_hop`` and ``uaru_route_control``.
 

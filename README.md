@@ -115,7 +115,7 @@ All figures below come from the runs of this release unless the row says otherwi
 | Worst setup slack of each unit and memory in the full-size block, before placement | 0 ps or more | every unit +522.3 ps or more (the host interface's CSR counters; every other unit +739.5 ps or more); every memory's macro inputs +1,247.2 ps or more; every port group +1,551.9 ps or more (commit ffb0c03, the release RTL) | `make synth` |
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit b162fbf (711,185 cells), whose RTL is the current RTL, and before on those of c1a57dd and 80ff6c4 | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit b162fbf (711,185 cells), the current RTL, in 22 minutes; on that of c1a57dd (710,528 cells) with 300 keys of both families and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; also passed on the netlists of 80ff6c4 and 61f348a. The unknown `tvalid` of the 9395878 netlist was traced to a false unknown of four-state simulation (see Known issues) | `make gate` |
-| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 28 of the 38 layout units passed with the current SDC, `uaru_host_if` (commit b162fbf: +904.0 ps setup and +28.2 ps hold at WC, 17.6 GB), `uaru_acl_walk_level.l8`, `uaru_buddy_alloc.l4`, `uaru_ecc_ram.trie_l4`, `uaru_nexthop` and `uaru_key_intake` among them (worst setup +220.9 ps, `uaru_acl_walk_level.l8` at WC; worst hold +3.3 ps, `uaru_ecc_ram.trie_l4` at BC; no DRC violation). 10 have not passed: they were killed out of memory, stopped, cut off or not run; see `doc/synthesis.rst` | `make pnr PNR_UNITS=...` |
+| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 29 of the 38 layout units passed with the current SDC, `uaru_host_if` (commit b162fbf: +904.0 ps setup and +28.2 ps hold at WC, 17.6 GB), `uaru_acl_walk_level.l8`, `uaru_ecc_ram.acl_lane`, `uaru_buddy_alloc.l4`, `uaru_ecc_ram.trie_l4`, `uaru_nexthop` and `uaru_key_intake` among them (worst setup +220.9 ps, `uaru_acl_walk_level.l8` at WC; worst hold +3.3 ps, `uaru_ecc_ram.trie_l4` at BC; no DRC violation). 9 have not passed: they were killed out of memory, stopped, cut off or not run; see `doc/synthesis.rst` | `make pnr PNR_UNITS=...` |
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,113 of 1,118) and 98.4 % branch (1,458 of 1,482) over 169 simulations of the 264 tests of commit 167e607, all passed; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more. The 7 scrubber rule tests added after that commit ran alone in `make test` (6 passed and the one expected failure failed), outside this figure | `make coverage` (in `.ci/run`) |
 | Cover points of the verification plan | every one hit | 60 of 60 (commit 167e607) | `make coverage` (in `.ci/run`) |
 | CI wall time on 8 cores, clean clone | about 30 min | 1,121 s (18.7 min) for a clean-clone `.ci/run` of commit 167e607 with an empty HOME, 7,927 s of CPU time, 13.2 GB peak: proofs 528 s, elab 269 s, lint 540 s, mutants 771 s (37 of 37 passed) and the suite on the coverage builds 1,108 s, side by side | `.ci/run` |
@@ -140,10 +140,10 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   lets the pop choose last was proved equal to the RTL and passed the tests, but an ASAP7 mapping of
   it gave the same 7-cell chain and 3 % more area, so it was not kept. Only a skid register on the
   port would shorten the path further, and it would add a clock to the latency L.
-- `make pnr` has not passed. 28 of the 38 layout units have passed with the current SDC and 10 have
+- `make pnr` has not passed. 29 of the 38 layout units have passed with the current SDC and 9 have
   not: `uaru_long_prefix_array.half` and `uaru_error_log` (detailed routers killed out of memory or
   stopped), `uaru_ecc_ram.trie_root` (stopped once, and cut off once when the machine was shut
-  down), and seven units not yet run (see `doc/synthesis.rst`). The detailed router
+  down), and six units not yet run (see `doc/synthesis.rst`). The detailed router
   needs more memory than its die area predicts on the larger units (6.0 GB to 7.3 GB on units of
   20,000 to 25,000 cells, and 17.6 GB on the host interface, which passed alone on the machine), so
   these layouts need the machine to themselves or in pairs.
