@@ -408,7 +408,9 @@ Proofs and tests
 Both units carry bound checkers whose assertions are one-expression clocked
 properties, so the same text runs in Verilator and in SymbiYosys. The formal
 runs assume the engine-side rules that simulation asserts (requests held until
-ready, orders up to 6, only owned blocks freed, pushes in commit order).
+ready, orders up to 6, only owned blocks freed, pushes in commit order). The
+commit order of pushes is checked only against a push still in the queue,
+because sequence numbers wrap and an empty queue has nothing to order against.
 
 - Allocator checker: no word is handed out twice, responses are aligned,
   handed-out words, reserves and clear map words tile the bank, the summary
