@@ -371,9 +371,9 @@ Findings
        that the suite already runs.
      - ``.ci/run`` on a clean clone. The run of commit 167e607, which has the release RTL, passed
        every step on eight cores in 1,121 s (264 tests, 37 mutant rows and every proof). The tests
-       added since then were not in that run. The run of commit 328e5ac under ``taskset -c 0,1``,
-       beside a whole-block synthesis and layouts on the other six cores, passed every step but took
-       7,597 s, over the 120-minute limit, so the 2-core case is missed (README known issues). Apart
+       added since then were not in that run. The run of commit cc058d5 (330 tests) under
+       ``taskset -c 0,1``, with nothing else on the machine, passed every step in 3,797 s with
+       7,445 s of CPU time, within the 120-minute limit. Apart
        from the netlist test of ``make gate``, the full-size host table fill (``make hostfill``) is
        the one test left out of CI.
    * - CR-08

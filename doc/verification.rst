@@ -1164,7 +1164,7 @@ one after another, while a whole-block synthesis and layouts held the other six 
 tests passed on the coverage builds with two workers, with the same coverage as on commit 2b4dd4a
 (99.6 % line, 98.4 % branch, 60 of 60 cover points) in 4,964 s of wall time and 7,499 s of user CPU
 time. The proofs passed in 346 s, elab in 173 s, lint in 424 s and the 37 mutant rows in 1,846 s,
-so the whole run took 7,597 s. These are the figures that the README gives.
+so the whole run took 7,597 s.
 
 On commit d901778, the tests of this note with 254 collected, a clean clone ran ``make test`` with
 two workers on two cores, and 253 tests passed and ``test_spec_regs[regs_bad_command_irq_cycle]``
@@ -1182,6 +1182,13 @@ cores in 18.7 minutes: 264 tests, 37 of 37 mutant rows, every proof, 99.6 % line
 coverage and 60 of 60 cover points. The scrubber rule tests came after it and ran alone in
 ``make test`` (6 passed and ``scrub_pass_time`` failed as expected).
 
+On commit cc058d5, 330 tests, a clean-clone ``.ci/run`` under ``taskset -c 0,1`` with an empty HOME
+and nothing else on the machine passed every step in 3,797 s of wall time, with 7,445 s of user and
+system CPU time and a peak of 13.2 GB. The proofs passed in 116 s, elab in 46 s beside lint in
+160 s, the 330 tests on the coverage builds in 2,542 s with two workers, and the 37 mutant rows in
+969 s. Coverage was 99.6 % line (1,113 of 1,118 points) and 98.4 % branch (1,459 of 1,482) over 235
+simulations, with all 60 cover points hit. These are the figures that the README gives.
+
 Proofs and mutants
 ------------------
 
@@ -1191,6 +1198,8 @@ in one run of ``make formal``, whose commit it does not record. In that run ever
 prove tasks hold unbounded, the bounded task found no failure in 30 cycles, and the cover tasks
 reached all their covers. The later runs were made on clean clones:
 
+- On commit cc058d5, in the 2-core ``.ci/run`` alone on the machine, all twelve tasks passed in
+  116 s.
 - On commit 328e5ac, in the 2-core ``.ci/run`` above, all twelve tasks passed in 346 s.
 - On commit 2b4dd4a, in ``.ci/run`` beside three layouts, eleven tasks passed and
   ``result_path.order`` timed out at its 900 s limit. Run alone on the same RTL it passed with 152 s

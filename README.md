@@ -116,11 +116,11 @@ All figures below come from the runs of this release unless the row says otherwi
 | Control outputs after reset from X, small `uaru_top` netlist in Icarus | every one known | passed, all 200 cycles, on the netlist of commit b162fbf (711,185 cells), whose RTL is the current RTL, and before on those of c1a57dd and 80ff6c4 | `make pnr` (last step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | passed on the netlist of commit b162fbf (711,185 cells), the current RTL, in 22 minutes; on that of c1a57dd (710,528 cells) with 300 keys of both families and 22 commands equal to the model, 101 keys at the exact latency, no unknown control output after reset; also passed on the netlists of 80ff6c4 and 61f348a. The unknown `tvalid` of the 9395878 netlist was traced to a false unknown of four-state simulation (see Known issues) | `make gate` |
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 29 of the 38 layout units passed with the current SDC, `uaru_host_if` (commit b162fbf: +904.0 ps setup and +28.2 ps hold at WC, 17.6 GB), `uaru_acl_walk_level.l8`, `uaru_ecc_ram.acl_lane`, `uaru_buddy_alloc.l4`, `uaru_ecc_ram.trie_l4`, `uaru_nexthop` and `uaru_key_intake` among them (worst setup +220.9 ps, `uaru_acl_walk_level.l8` at WC; worst hold +3.3 ps, `uaru_ecc_ram.trie_l4` at BC; no DRC violation). 9 have not passed: they were killed out of memory, stopped, cut off or not run; see `doc/synthesis.rst` | `make pnr PNR_UNITS=...` |
-| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,113 of 1,118) and 98.4 % branch (1,458 of 1,482) over 169 simulations of the 264 tests of commit 167e607, all passed; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more. The 7 scrubber rule tests added after that commit ran alone in `make test` (6 passed and the one expected failure failed), outside this figure | `make coverage` (in `.ci/run`) |
-| Cover points of the verification plan | every one hit | 60 of 60 (commit 167e607) | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,113 of 1,118) and 98.4 % branch (1,459 of 1,482) over 235 simulations of the 330 tests of commit cc058d5, all passed; lowest unit the scrubber at 95.6 % line and 89.5 % branch, every other unit at 97.9 % or more | `make coverage` (in `.ci/run`) |
+| Cover points of the verification plan | every one hit | 60 of 60 (commit cc058d5) | `make coverage` (in `.ci/run`) |
 | CI wall time on 8 cores, clean clone | about 30 min | 1,121 s (18.7 min) for a clean-clone `.ci/run` of commit 167e607 with an empty HOME, 7,927 s of CPU time, 13.2 GB peak: proofs 528 s, elab 269 s, lint 540 s, mutants 771 s (37 of 37 passed) and the suite on the coverage builds 1,108 s, side by side | `.ci/run` |
-| CI wall time on 2 cores, clean clone | below 120 min | 7,597 s (126.6 min), over the limit: `.ci/run` of commit 328e5ac (232 tests) under `taskset -c 0,1`, with the other six cores running a whole-block synthesis and layouts, passed every step, proofs 346 s, elab 173 s beside lint 424 s, the suite on the coverage builds 4,964 s, mutants 1,846 s (see Known issues) | `taskset -c 0,1 .ci/run` |
-| CPU time of the CI steps | as low as the checks allow | proofs 299 s, elab 65 s, lint 210 s, the suite on the coverage builds 5,085 s, the 37 mutant rows 2,250 s (user and system CPU of the 8-core `.ci/run` of commit 167e607) | `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` |
+| CI wall time on 2 cores, clean clone | below 120 min | 3,797 s (63.3 min) for a clean-clone `.ci/run` of commit cc058d5 (330 tests) under `taskset -c 0,1` with an empty HOME and nothing else on the machine, 7,445 s of CPU time, 13.2 GB peak; every step passed, one after another: proofs 116 s, elab 46 s beside lint 160 s, the suite on the coverage builds 2,542 s, mutants 969 s (37 of 37) | `taskset -c 0,1 .ci/run` |
+| CPU time of the CI steps | as low as the checks allow | proofs 230 s, elab 49 s, lint 156 s, the suite on the coverage builds 5,063 s, the 37 mutant rows 1,934 s (user and system CPU of the 2-core `.ci/run` of commit cc058d5) | `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` |
 
 The host table figures count clocks from the route engine's acceptance of a ROUTE_ADD to its done
 pulse, in the engine's own testbench, whose emulated fabric gives one bubble in eight clocks while a
@@ -181,13 +181,6 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   with 152 s of CPU time in 3 min 26 s.
 - Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
   them.
-- CI on 2 cores does not fit in 120 minutes. A clean-clone `.ci/run` of commit 328e5ac under
-  `taskset -c 0,1` passed every step but took 7,597 s (126.6 min), while a whole-block synthesis and
-  layouts ran on the other six cores. The suite on the coverage builds took 4,964 s of it and the
-  mutants 1,846 s, and the suite has grown by 39 tests since. A clean-clone `.ci/run` of commit
-  167e607 took 18.7 minutes on eight idle cores with 7,927 s of CPU time, which suggests about 70
-  minutes on two, but a 2-core run with nothing else on the machine has not been measured. The suite has a per-test wall-clock limit, so a test that loops
-  fails after 30 minutes past its build (an hour on the full-size build) instead of holding CI.
 - A house-style review of `rtl` (read only, no RTL changed) found hard-coded widths where named ones
   exist (the reclaim queue's bank and address, the CSR data width in several units, the insert
   limits, `wstrb`), pulse registers in the route engine and the allocator that are cleared every
