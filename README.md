@@ -181,6 +181,14 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   with 152 s of CPU time in 3 min 26 s.
 - Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
   them.
+- Some rules of the interface specification have no top-level test: the wrap of key numbers at
+  2^32, keys through ACL words stored with reserved bits set, TABLE_FULL after an IPv6 fill of the
+  full-size tables, and an ACL near 16K rules at full size (the small build holds 1,792 rules plus
+  catch-alls, which `test_review_rows[dr05_rule_slots_full]` fills).
+- The `seed` argument of `run_top` reaches only cocotb's own generator, which no test draws from, so
+  each top-level test repeats one stimulus. A run of 47 randomized tests on 12 other stimulus seeds
+  each, outside the suite, found two testbench set-up slips (now fixed) and no RTL fault. The random
+  initial state of Verilator (`+verilator+rand+reset+2`) is drawn anew in every run.
 - A house-style review of `rtl` (read only, no RTL changed) found hard-coded widths where named ones
   exist (the reclaim queue's bank and address, the CSR data width in several units, the insert
   limits, `wstrb`), pulse registers in the route engine and the allocator that are cleared every
