@@ -157,7 +157,6 @@ module uaru_reclaim_queue_sva
   // runs, checked in simulation.
   logic                  push_wait_q;
   logic [    EntryW-1:0] push_prev_q;
-  logic                  pushed_q;
   logic [BubbleSeqW-1:0] last_seq_q;
   logic                  env_push_stable;
   logic                  env_push_order;
@@ -165,10 +164,8 @@ module uaru_reclaim_queue_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_wait_q <= 1'b0;
-      pushed_q <= 1'b0;
     end else begin
       push_wait_q <= engine_reclaim_push_valid && !reclaim_engine_push_ready;
-      if (push_accept) pushed_q <= 1'b1;
     end
   end
 
@@ -179,8 +176,9 @@ module uaru_reclaim_queue_sva
 
   assign env_push_stable = !(push_wait_q &&
       !(engine_reclaim_push_valid && push_entry == push_prev_q));
-  // Sequence numbers wrap, so the order is checked only against a push still held
-  assign env_push_order = !(push_accept && pushed_q && held_q != '0 && !seq_ge(
+  // Sequence numbers wrap, so the order is checked only against a push still held, which
+  // is the last push
+  assign env_push_order = !(push_accept && held_q != '0 && !seq_ge(
       engine_reclaim_push_seq, last_seq_q
   ));
 
