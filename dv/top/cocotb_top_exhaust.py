@@ -4,10 +4,9 @@ import cocotb
 
 from builder import TableLoader, random_next_hop
 from env import UaruEnv
-from review_support import AimedKeys, Traffic, check_counters, ipv4
+from review_support import AimedKeys, Traffic, add_batch, alloc_free, check_counters, ipv4
 from uaru_model import prefix_from_top, route_add, route_del, sync
 from uaru_model.consts import (
-    CSR_ALLOC_FREE_BASE,
     CSR_CONFIG,
     FAMILY_IPV4,
     FAMILY_IPV6,
@@ -15,14 +14,9 @@ from uaru_model.consts import (
     ST_OUT_OF_MEMORY,
 )
 
-NUM_ALLOCATORS = 11
 NEXT_HOPS = 64
 BATCH = 16
 IPV6_BASE = 0x2000 << 112
-
-
-async def alloc_free(env):
-    return [await env.csr_read(CSR_ALLOC_FREE_BASE + 4 * index) for index in range(NUM_ALLOCATORS)]
 
 
 class Filler:
@@ -46,18 +40,7 @@ class Filler:
                 commands.append(route_add(vrf, family, length, prefix, index=index, tag=self.tag & 0xFFFF))
                 self.tag += 1
                 self.maker.regions.append((vrf, family, prefix, length))
-            records = await self.env.run_commands(commands)
-            full = False
-            for record, route in zip(records, batch):
-                status = record.completion.status
-                if status == ST_OK:
-                    self.added.append(route)
-                elif status == ST_OUT_OF_MEMORY:
-                    self.refused.append(route)
-                    full = True
-                else:
-                    raise AssertionError(f"{record.command} completed {record.completion.status_name}")
-            if full:
+            if await add_batch(self.env, commands, batch, self.added, self.refused):
                 return True
         return False
 

@@ -5,7 +5,7 @@ import cocotb
 from acl_tree import AclSpace, AclTreeBuilder, key_for_rule, random_rules
 from builder import Route, TableLoader, colliding_host_addresses, random_next_hop
 from env import UaruEnv, ready_random
-from review_support import read_word, write_word
+from review_support import alloc_free, read_word, write_word
 from uaru_model import (
     Key,
     Result,
@@ -28,7 +28,6 @@ from uaru_model import (
 from uaru_model.acl import F_DST_ADDR, F_PROTO, F_SRC_ADDR, AclAction, AclRoot, AclRule, acl_internal, acl_leaf
 from uaru_model.consts import (
     ALL_UNITS,
-    CSR_ALLOC_FREE_BASE,
     CSR_ECC_UNCORRECTABLE,
     CSR_ERRLOG_STATUS,
     CSR_HOST_ROUTES,
@@ -385,10 +384,6 @@ async def raw_counter_word(dut):
 
 
 # ALLOCATOR BLOCKS
-async def alloc_free(env):
-    return [await env.csr_read(CSR_ALLOC_FREE_BASE + 4 * index) for index in range(11)]
-
-
 @cocotb.test()
 async def raw_free_blocks_overwritten(dut):
     """Every free word of trie levels 2 to 6 and of the route results filled by MEM_WRITE,

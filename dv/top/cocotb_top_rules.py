@@ -6,7 +6,7 @@ from cocotb.triggers import FallingEdge
 from builder import Route, TableLoader, colliding_host_addresses, random_next_hop
 from env import UaruEnv
 from pin_access import EdgeLog, PinCsr
-from review_support import AimedKeys, Traffic, check_counters, errlog_entry, ipv4, key_to, stall_phases
+from review_support import ALLOCATORS, AimedKeys, Traffic, alloc_free, check_counters, errlog_entry, ipv4, key_to, stall_phases
 from uaru_model import (
     acl_root,
     acl_rule,
@@ -74,7 +74,6 @@ CSR_BUCKET_BUDGET = 0x01C
 MOVE_LIMIT_RESET = 8
 BUCKET_BUDGET_RESET = 64
 ALLOC_RESERVE = 127
-ALLOCATORS = 11
 IRQ_CORRECTED, IRQ_UNCORRECTABLE, IRQ_OVERFLOW = 1, 2, 4
 UNCORRECTABLE_OVERFLOW, CORRECTED_OVERFLOW = 1 << 16, 1 << 17
 SOURCE_KEY, SOURCE_COMMAND = 0, 1
@@ -105,10 +104,6 @@ async def finish(env):
 
 def alloc_depths():
     return SIZES["small"]["trie"][1:] + [SIZES["small"]["result"]]
-
-
-async def alloc_free(env):
-    return [await env.csr_read(CSR_ALLOC_FREE_BASE + 4 * index) for index in range(ALLOCATORS)]
 
 
 async def accept(env, log, key):

@@ -1,7 +1,7 @@
 import cocotb
 
 from cocotb_top_spec_keys import CSR_ACL_VERSION_HI, CSR_ACL_VERSION_LO, DEFAULT_QOS, NO_HIT, default_routes, hit, placed_lanes, root_command
-from cocotb_top_spec_results import NO_ACL, ZERO_NEXT_HOP, check_all, finish, forward, key_in, send_and_check, setup
+from cocotb_top_spec_results import NO_ACL, ZERO_NEXT_HOP, check_all, check_shuffled, finish, forward, key_in, send_and_check, setup
 from env import UaruEnv
 from pin_access import PinCsr
 from review_support import Traffic, double_error, errlog_head, key_to, read_word
@@ -374,10 +374,7 @@ async def acl_unread_lanes(dut):
             for ingress_class in (CLASS_LANE_OFF, CLASS_ACL_NONE, 0):
                 keys.append(key_in(rng, family, 0, 0, 0, ingress_class))
                 wants.append(forward(entries, 1 if family == FAMILY_IPV4 else 2, SRC_DEFAULT, 0))
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "keys beside broken lanes")
+    await check_shuffled(env, rng, keys, wants, "keys beside broken lanes")
 
     counts_after = await error_counts(env)
     status, head = await errlog_head(env)

@@ -3,7 +3,7 @@ import cocotb
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv
 from pin_access import EdgeLog, PinCsr
-from review_support import AimedKeys, ipv4, key_to
+from review_support import ALLOCATORS, AimedKeys, add_batch, alloc_free, ipv4, key_to
 from uaru_model import ecmp_group_raw, ecmp_member, mem_read, nh_write, route_del, secded, sync
 from uaru_model.consts import (
     CSR_ALLOC_FREE_BASE,
@@ -21,7 +21,6 @@ from uaru_model.consts import (
 )
 
 OKAY = 0
-ALLOCATORS = 11
 RESERVE_WORDS = 127
 LEVEL_TWO = 0  # allocator and memory id 1
 WIDE_CHILDREN = 64
@@ -36,10 +35,6 @@ async def setup(dut, seed):
     loader = TableLoader(env)
     await loader.next_hops({index: random_next_hop(env.rng) for index in range(1, NEXT_HOPS + 1)})
     return env, log, PinCsr(dut, env, log), loader
-
-
-async def alloc_free(env):
-    return [await env.csr_read(CSR_ALLOC_FREE_BASE + 4 * number) for number in range(ALLOCATORS)]
 
 
 async def settled_alloc_free(env):
@@ -70,18 +65,7 @@ class Filler:
             for route in chunk:
                 commands.append(route.add(tag=self.tag & 0xFFFF))
                 self.tag += 1
-            records = await self.env.run_commands(commands)
-            full = False
-            for record, route in zip(records, chunk):
-                status = record.completion.status
-                if status == ST_OK:
-                    self.added.append(route)
-                elif status == ST_OUT_OF_MEMORY:
-                    self.refused.append(route)
-                    full = True
-                else:
-                    raise AssertionError(f"{record.command} completed {record.completion.status_name}")
-            if full:
+            if await add_batch(self.env, commands, chunk, self.added, self.refused):
                 return True
         return False
 

@@ -4,8 +4,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv
 from pin_access import EdgeLog, PinCsr
-from review_support import AimedKeys, Traffic, double_error, errlog_entry, find_trie_node, ipv4, key_to, read_word
-from uaru_model import malformed, mem_inject, mem_read, mem_write, route_del, sync
+from review_support import ALLOCATORS, AimedKeys, Traffic, alloc_free, double_error, errlog_entry, find_trie_node, ipv4, key_to, read_word
+from uaru_model import malformed, mem_inject, mem_read, mem_write, route_del, secded, sync
 from uaru_model.consts import (
     CSR_ALLOC_FREE_BASE,
     CSR_CONTROL,
@@ -48,7 +48,6 @@ UNCORRECTABLE_OVERFLOW, CORRECTED_OVERFLOW = 1 << 16, 1 << 17
 SOURCE_KEY, SOURCE_COMMAND = 0, 1
 REPEAT_MAX = 0x7FFF
 MAX_DATA_BITS = 512
-ALLOCATORS = 11
 
 # Registers that software writes, with their reset values
 WRITABLE_RESET = {
@@ -90,42 +89,8 @@ async def finish(env):
     env.finish()
 
 
-# SECDED OF THE SPECIFICATION
-def hamming_count(width):
-    r = 1
-    while 2**r < width + r + 1:
-        r += 1
-    return r
-
-
-def data_positions(width):
-    positions = []
-    position = 1
-    while len(positions) < width:
-        if position & (position - 1):
-            positions.append(position)
-        position += 1
-    return positions
-
-
-def spec_check(data, width):
-    """Stored check field as Memories and SECDED lays it out: c_i in bit i, c_r in bit r."""
-    r = hamming_count(width)
-    check = 0
-    for index, position in enumerate(data_positions(width)):
-        if data >> index & 1:
-            for bit in range(r):
-                if position >> bit & 1:
-                    check ^= 1 << bit
-    overall = (bin(data).count("1") + bin(check).count("1")) & 1
-    return check | overall << r
-
-
-def spec_syndrome(data, check, width):
-    r = hamming_count(width)
-    low = (spec_check(data, width) ^ check) & ((1 << r) - 1)
-    overall = (bin(data).count("1") + bin(check).count("1")) & 1
-    return low | overall << r
+def word_syndrome(data, check, width):
+    return secded.decode(data, check, width)[1]
 
 
 # ERROR LOG ACCESS
@@ -159,8 +124,8 @@ def single_syndrome(mem, bit):
     """Syndrome of a clean zero word with codeword bit bit flipped as MEM_INJECT numbers it."""
     width = mem_data_bits(mem)
     if bit < width:
-        return spec_syndrome(1 << bit, 0, width)
-    return spec_syndrome(0, 1 << (bit - width), width)
+        return word_syndrome(1 << bit, 0, width)
+    return word_syndrome(0, 1 << (bit - width), width)
 
 
 # RESET VALUES AND FIELD WIDTHS
@@ -277,7 +242,7 @@ async def csr_errlog_merge_newest(dut):
 
     await command_reads(env, [u])
     width = mem_data_bits(MEM_NEXT_HOP)
-    want_uncorrectable = [(*u, spec_syndrome(0x5A5A ^ 0b11, spec_check(0x5A5A, width), width), 1, SOURCE_COMMAND, 2)]
+    want_uncorrectable = [(*u, word_syndrome(0x5A5A ^ 0b11, secded.encode(0x5A5A, width), width), 1, SOURCE_COMMAND, 2)]
     want_corrected = [
         (*a, single_syndrome(MEM_NEXT_HOP, 3), 0, SOURCE_COMMAND, 1),
         (*b, single_syndrome(MEM_NEXT_HOP, 5), 0, SOURCE_COMMAND, 1),
@@ -429,16 +394,16 @@ async def csr_secded_layout(dut):
     for mem in mems:
         addr = env.model.depth(mem) - 1
         width = mem_data_bits(mem)
-        r = hamming_count(width)
+        r = secded.hamming_bits(width)
         data = rng.getrandbits(width)
-        clean = spec_check(data, width)
+        clean = secded.encode(data, width)
         first, second = sorted(rng.sample(range(width), 2))
         double = data ^ (1 << first) ^ (1 << second)
         position = rng.randrange(width + r + 1, 1 << r)
         plants = [
             ("encoded", mem_write(mem, addr, data | rng.getrandbits(MAX_DATA_BITS) >> width << width), (data, clean, 0, 0, 0)),
             ("c_r flipped", mem_write(mem, addr, data, check=clean ^ 1 << r, encode=False), (data, clean ^ 1 << r, 1 << r, 1, 0)),
-            ("two data bits", mem_write(mem, addr, double, check=clean, encode=False), (double, clean, spec_syndrome(double, clean, width), 0, 1)),
+            ("two data bits", mem_write(mem, addr, double, check=clean, encode=False), (double, clean, word_syndrome(double, clean, width), 0, 1)),
             (f"position {position}", mem_write(mem, addr, 0, check=above_codeword(position, r), encode=False), (0, above_codeword(position, r), position | 1 << r, 0, 1)),
         ]
         for label, command, want in plants:
@@ -451,7 +416,7 @@ async def csr_secded_layout(dut):
 
         # One corrected entry, and the second uncorrectable read merged into the first
         want = [
-            (mem, addr, spec_syndrome(double, clean, width), 1, SOURCE_COMMAND, 2),
+            (mem, addr, word_syndrome(double, clean, width), 1, SOURCE_COMMAND, 2),
             (mem, addr, 1 << r, 0, SOURCE_COMMAND, 1),
         ]
         entries = await pop_all(env)
@@ -464,7 +429,7 @@ async def csr_secded_layout(dut):
 
     # Positions above W + r met by keys
     width = mem_data_bits(MEM_NEXT_HOP)
-    r = hamming_count(width)
+    r = secded.hamming_bits(width)
     loader = TableLoader(env)
     await loader.next_hops({5: random_next_hop(rng)})
     await loader.routes([Route(0, FAMILY_IPV4, 16, ipv4(10, 5, 0, 0), KIND_NEXT_HOP, 5)])
@@ -626,7 +591,7 @@ async def csr_alloc_free_abort(dut):
         Route(0, FAMILY_IPV4, 24, ipv4(10, 1, 2, 0), KIND_NEXT_HOP, 3),
     ])
     await env.clocks(400)
-    before = [await env.csr_read(CSR_ALLOC_FREE_BASE + 4 * number) for number in range(ALLOCATORS)]
+    before = await alloc_free(env)
     insert = Route(0, FAMILY_IPV4, 30, ipv4(10, 1, 2, 4), KIND_NEXT_HOP, 4)
 
     for level in (2, 3, 4):
@@ -647,7 +612,7 @@ async def csr_alloc_free_abort(dut):
 
     # The same insert on clean nodes takes blocks
     assert (await env.command(insert.add(tag=0x7D0))).status == ST_OK
-    after = [await env.csr_read(CSR_ALLOC_FREE_BASE + 4 * number) for number in range(ALLOCATORS)]
+    after = await alloc_free(env)
     env.log.info("ALLOC_FREE %s before the inserts, %s after the one that completed OK", before, after)
     assert sum(after) < sum(before), f"ALLOC_FREE {after} after the insert, {before} before"
     assert (await env.command(route_del(0, FAMILY_IPV4, 30, insert.prefix, tag=0x7D1))).status == ST_OK

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from builder import Route
-from cocotb_top_spec_results import NO_ACL, ZERO_NEXT_HOP, check_all, finish, forward, key_in, send_and_check, setup
+from cocotb_top_spec_results import NO_ACL, ZERO_NEXT_HOP, check_all, check_shuffled, finish, forward, key_in, send_and_check, setup
 from env import UaruEnv, ready_random
 from pin_access import EdgeLog, PinCsr
 from review_support import Traffic, double_error, ipv4, key_to
@@ -250,10 +250,7 @@ async def keys_acl_field_decode(dut):
                 key = key_to(rng.getrandbits(16), 0, family, rng.getrandbits(width), rng, PORT_CLASS_BASE + bit)
                 add(key, hit(group.rules[bit]) if bit < 8 else NO_HIT)
 
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "ACL key field decode")
+    await check_shuffled(env, rng, keys, wants, "ACL key field decode")
 
     # Byte counters by the specification: every key forwards, every rule hit counts
     hops = {1: [0, 0], 2: [0, 0]}
@@ -616,10 +613,7 @@ async def acl_lane_slots(dut):
             for _ in range(6 if region < 9 else 3):
                 keys.append(key_in(rng, family, 0, region << (width - 4), 4, CLASS_LANES))
                 wants.append(dict(forward(entries, routed_hop(family), SRC_DEFAULT, 0), **lane_want(family, layout, region)))
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "ACL lanes and slots")
+    await check_shuffled(env, rng, keys, wants, "ACL lanes and slots")
     await finish(env)
 
 
@@ -819,10 +813,7 @@ async def acl_walk_levels(dut):
         for key, acl in walk_keys(walk, rng, CLASS_WALK):
             keys.append(key)
             wants.append(dict(forward(entries, routed_hop(family), SRC_DEFAULT, 0), **acl))
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "ACL walk levels")
+    await check_shuffled(env, rng, keys, wants, "ACL walk levels")
     await finish(env)
 
 
@@ -939,10 +930,7 @@ async def acl_rule_compares(dut):
                 add(key, acl)
     for _ in range(6):
         add(key_to(rng.getrandbits(16), 0, FAMILY_IPV4, rng.getrandbits(32), rng, UNCHECKED_CLASS), dict(NO_HIT))
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "ACL rule compares")
+    await check_shuffled(env, rng, keys, wants, "ACL rule compares")
     await finish(env)
 
 
@@ -1050,10 +1038,7 @@ async def acl_merge_precedence(dut):
                         break
             keys.append(key)
             wants.append(want)
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "ACL merge precedence")
+    await check_shuffled(env, rng, keys, wants, "ACL merge precedence")
 
     denied = [key for key, want in zip(keys, wants) if want["status"] == RES_DENY and want["acl_hit"]]
     seen = await counter_values(env, MEM_RULE_COUNTER, [0, BOTH_RULE.rule_id])
@@ -1257,8 +1242,5 @@ async def acl_command_checks(dut):
         for _ in range(8):
             keys.append(key_in(rng, FAMILY_IPV4, 0, top << 30, 2, CHECK_CLASS))
             wants.append(dict(forward(entries, 1, SRC_DEFAULT, 0), **acl))
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "tree after refused ACL commands")
+    await check_shuffled(env, rng, keys, wants, "tree after refused ACL commands")
     await finish(env)

@@ -7,7 +7,7 @@ from cocotb_top_spec_alloc import Filler, check_keys, settled_alloc_free, snapsh
 from cocotb_top_spec_keys import BAD_COMMAND_BIT, output_levels
 from env import CLOCK_PERIOD_PS, UaruEnv, ready_random
 from pin_access import EdgeLog, PinCsr
-from review_support import AimedKeys, Traffic, ipv4, key_to
+from review_support import ALLOCATORS, AimedKeys, Traffic, ipv4, key_to
 from uaru_model import malformed, nh_write, profile_word, route_del, sync
 from uaru_model.codec import host_buckets
 from uaru_model.consts import (
@@ -43,7 +43,6 @@ from uaru_model.consts import (
 
 SMALL = SIZES["small"]
 OKAY = 0
-ALLOCATORS = 11
 RESERVE_WORDS = 127
 NEXT_HOPS = 32
 DOC6 = 0x2001_0DB8 << 96

@@ -61,6 +61,16 @@ async def send_and_check(env, keys):
     return records
 
 
+async def check_shuffled(env, rng, keys, wants, label):
+    """Send keys in a shuffled order, each checked by the model and against its expected fields
+    in wants. Returns the records in the order sent."""
+    order = list(range(len(keys)))
+    rng.shuffle(order)
+    records = await send_and_check(env, [keys[n] for n in order])
+    check_all(records, [wants[n] for n in order], label)
+    return records
+
+
 async def finish(env):
     await env.drain()
     await env.check_counters()
@@ -208,10 +218,7 @@ async def results_ecmp_slot_boundaries(dut):
         highs.setdefault(spec_flow_hash(key) & 0xFFFF, set()).add(spec_flow_hash(key) >> 16)
     assert sum(len(values) > 1 for values in highs.values()) > len(highs) // 2, "too few pairs differ in hash bits 31:16"
 
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "ECMP slot boundaries")
+    await check_shuffled(env, rng, keys, wants, "ECMP slot boundaries")
     await finish(env)
 
 
@@ -273,10 +280,7 @@ async def results_vrf_family_isolation(dut):
                 key.dst_addr |= rng.getrandbits(96) << 32
             keys.append(key)
             wants.append(want)
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "VRF and family isolation")
+    await check_shuffled(env, rng, keys, wants, "VRF and family isolation")
     await finish(env)
 
 
@@ -420,10 +424,7 @@ async def results_status_fields(dut):
                 key.dst_addr |= rng.getrandbits(96) << 32
             keys.append(key)
             wants.append(dict(want, **NO_ACL))
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "status fields")
+    await check_shuffled(env, rng, keys, wants, "status fields")
     await finish(env)
 
 
@@ -516,10 +517,7 @@ async def results_acl_priority_width(dut):
             for _ in range(KEYS_PER_CASE):
                 keys.append(key_in(rng, family, 0, region << (width - 2), 2, CLASS_PRIORITY))
                 wants.append(dict(forward(entries, hop, SRC_DEFAULT, 0), **acl))
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "ACL priority")
+    await check_shuffled(env, rng, keys, wants, "ACL priority")
     await finish(env)
 
 
@@ -607,10 +605,7 @@ async def results_acl_merge(dut):
         member = REDIRECT_MEMBERS[((spec_flow_hash(key) & 0xFFFF) * len(REDIRECT_MEMBERS)) >> 16]
         keys.append(key)
         wants.append(dict(forward(entries, member, SRC_REDIRECT, 0), acl_hit=0, acl_count=0, qos=5, rule_id=0))
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "ACL merge")
+    await check_shuffled(env, rng, keys, wants, "ACL merge")
     await finish(env)
 
 
@@ -652,8 +647,5 @@ async def results_profile_per_class(dut):
                     wants.append(forward(entries, vrf + 1, SRC_DEFAULT, 0))
                 else:
                     wants.append(forward(entries, CLASSES - vrf, SRC_DEFAULT, 0))
-    order = list(range(len(keys)))
-    rng.shuffle(order)
-    records = await send_and_check(env, [keys[n] for n in order])
-    check_all(records, [wants[n] for n in order], "profile per class")
+    await check_shuffled(env, rng, keys, wants, "profile per class")
     await finish(env)

@@ -10,6 +10,7 @@ from cocotb.triggers import RisingEdge
 from uaru_model import Expectation, Key, Result, UaruModel, flow_hash, mem_read, mem_write, secded
 from uaru_model.consts import (
     ADDR_BITS,
+    CSR_ALLOC_FREE_BASE,
     CSR_ERRLOG_ENTRY0,
     CSR_ERRLOG_ENTRY1,
     CSR_ERRLOG_STATUS,
@@ -17,10 +18,12 @@ from uaru_model.consts import (
     MEM_TRIE_ROOT,
     RES_LOOKUP_ERROR,
     ST_OK,
+    ST_OUT_OF_MEMORY,
     mem_data_bits,
 )
 
 STRIDE = 6
+ALLOCATORS = 11  # trie levels 2 to 11 and the route results
 
 
 # TRIE WORDS
@@ -287,6 +290,30 @@ async def check_counters(env):
     """KEYS, RESULTS, COMMANDS and COMPLETIONS against the monitor's counts."""
     seen, expected = await env.read_counters()
     assert seen == expected, f"KEYS, RESULTS, COMMANDS, COMPLETIONS read {seen}, the testbench counted {expected}"
+
+
+# ALLOCATORS
+async def alloc_free(env):
+    """ALLOC_FREE of every allocator, read one after another."""
+    return [await env.csr_read(CSR_ALLOC_FREE_BASE + 4 * number) for number in range(ALLOCATORS)]
+
+
+async def add_batch(env, commands, items, added, refused):
+    """Runs one batch of ROUTE_ADD commands. The item of each add that completes OK goes to
+    added, that of each OUT_OF_MEMORY to refused, and any other status fails. Returns True if
+    an add ran out of memory."""
+    records = await env.run_commands(commands)
+    full = False
+    for record, item in zip(records, items):
+        status = record.completion.status
+        if status == ST_OK:
+            added.append(item)
+        elif status == ST_OUT_OF_MEMORY:
+            refused.append(item)
+            full = True
+        else:
+            raise AssertionError(f"{record.command} completed {record.completion.status_name}")
+    return full
 
 
 # STREAM PORT HOLD
