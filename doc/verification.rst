@@ -90,7 +90,8 @@ prefixes and finds the longest match by brute force. It also holds next hops, EC
 slots and profiles, and it computes the flow hash with ``zlib.crc32`` over the 5-tuple bytes. It
 formats a result exactly as the result table of the specification gives it, every field included.
 It keeps the stored codeword of every next-hop, group and member word, so a single-bit error planted
-with MEM_WRITE must be corrected and a double-bit error must give LOOKUP_ERROR.
+with MEM_WRITE must be corrected and a double-bit error must give LOOKUP_ERROR. It keeps the ACL root,
+node and rule words as stored too, reserved bits included, and checks every MEM_READ of them.
 
 Commands are applied to the model in command order. The model gives each command's expected status
 (OK, EXISTS, NOT_FOUND, BAD_COMMAND and UNSUPPORTED follow from the specification alone) and keeps a
@@ -638,6 +639,28 @@ Tests
        mask bits 14:8 would name) must raise no error event, while control keys reading one broken lane must each add one to
        ECC_UNCORRECTABLE in one log entry. ACL_RULE of rows 128 to 2,047 must complete
        BAD_COMMAND and leave the aliased rows and their keys unchanged
+   * - ``test_top_spec_reserved::test_spec_reserved[...]``
+     - small
+     - Keys through ACL words stored with their reserved bits set. An IPv4 rule set of 160 rules
+       and an IPv6 set of 64 are each built twice by the tree builder, once as built and once with
+       every reserved bit of the root, node and IPv6 rule words set (also the bits above the kind
+       of empty nodes, the field and offset of cuts of width 0, and IPv6 leaf mask bits 15:8 up to
+       eight slots). The dirty words go by ACL
+       commands with every reserved payload bit set, and about a third of them by MEM_WRITE with
+       ones above the memory's width. Keys on both sides of every rule edge and of every cut
+       boundary on their walks, reaching every node word, must get the model's result through
+       both trees, and MEM_READ with its reserved payload bits set must return every dirty word
+       as sent. Dirty roots in version 1 and ACL_SWITCH with reserved payload bits must move the
+       keys and ACL_VERSION_LO as the model says. Under full key rate, the words that one rule's
+       keys read in each family are rewritten one reserved bit at a time (root node, walk nodes,
+       IPv6 mask bits 15:8 and bits 511:452 of the IPv6 rule), then every word of both trees three
+       times with random reserved bits, and every key must match the model at every commit point.
+       ACL_NODE, ACL_RULE and ACL_ROOT words with all reserved bits set must complete OK at the
+       accepting side of each format check (a child block ending at the bank depth, the last row,
+       eight mask bits, 128-bit lengths) and BAD_COMMAND at the refusing side. A refused word must
+       leave the live word and the keys unchanged, and a valid IPv6 root leaf with mask bits 15:8,
+       which ACL_ROOT refuses, must be used through MEM_WRITE with those bits ignored, beside
+       uncorrectable words in the lanes they would name
    * - ``test_top_spec_commands::test_spec_commands[...]``
      - small
      - Command formats, refusals and commit points under full key rate. Malformed frames of every
@@ -836,7 +859,8 @@ model. A bench marked full is built with the full-size tables. The model tests n
      - none
      - The model's error rules (host, long-prefix repair windows, ACL walks, a repeated inject of one
        bit refused), the lowest free long-prefix entry, the version that ACL_SWITCH reports, the
-       outcome of every raw MEM_WRITE into a managed table, and pointers beyond their tables
+       outcome of every raw MEM_WRITE into a managed table, pointers beyond their tables, and ACL
+       words with their reserved bits set, which keys ignore and MEM_READ returns as stored
    * - ``dv/model/tests/test_acl_tree.py``
      - none
      - The ACL tree builder against a linear search of its rules, a lost rule copy caught, a rebuild

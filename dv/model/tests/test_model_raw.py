@@ -1,13 +1,14 @@
 from test_model_faults import see
-from test_model_units import full_model, ip4, run
+from test_model_units import completion, full_model, ip4, run
 
-from uaru_model import Key, ecmp_group, ecmp_member, mem_write, route_add, route_del, route_mod, secded
+from uaru_model import Key, acl_node, ecmp_group, ecmp_member, mem_read, mem_write, route_add, route_del, route_mod, secded
 from uaru_model.acl import AclAction, AclRoot, AclRule, acl_internal, acl_leaf, F_DST_ADDR
 from uaru_model.consts import (
     FAMILY_IPV4,
     FAMILY_IPV6,
     KIND_ECMP,
     MEM_ACL_LANE0,
+    MEM_ACL_L2,
     MEM_ACL_ROOT,
     MEM_ECMP_GROUP,
     MEM_ECMP_MEMBER,
@@ -192,3 +193,57 @@ def test_broken_compare_entry_stands_for_its_golden_word():
     assert found(model, key, 5) == [(RES_FORWARD, 3)]
     assert found(model, v6(other | 1), 5) == [(RES_FORWARD, 4)]
 
+
+
+# RESERVED BITS OF ACL WORDS
+INTERNAL_RESERVED = 0xFF << 56
+LEAF_RESERVED = ((1 << 35) - 1) << 29
+RULE6_RESERVED = ((1 << 60) - 1) << 452
+
+
+def read_back(model, mem, addr, data, check, commit_point=0):
+    """The errors of a MEM_READ completion that returns data and check."""
+    cmd = mem_read(mem, addr)
+    cpl = completion(cmd, ST_OK, commit_point, 5, [(data >> (128 * beat)) & ((1 << 128) - 1) for beat in range(4)])
+    cpl.data = check
+    return model.complete(cmd, cpl).errors
+
+
+def test_acl_reserved_bits_stored_and_ignored():
+    model = full_model()
+    run(model, route_add(0, FAMILY_IPV6, 0, 0, index=3))
+    model.set_profile(0, profile_word(acl4_enable=1, acl4_table=2, acl6_enable=1, acl6_table=3), 0)
+
+    # IPv4 tree with every reserved node bit set, and ones above the kind of an empty node
+    rule4 = AclRule(FAMILY_IPV4, 7, 1, AclAction(qos=5, count=1), dst_prefix=ip4("10.1.0.0"), dst_len=16)
+    leaf = acl_leaf(3, 1) | LEAF_RESERVED
+    empty = ((1 << 64) - 1) ^ 3
+    run(model, acl_rule(0, 3, FAMILY_IPV4, rule4.encode()), commit_point=1)
+    run(model, acl_node(2, 8, leaf), commit_point=1)
+    run(model, acl_node(2, 9, empty), commit_point=1)
+    root4 = AclRoot(default_action=AclAction(qos=9), node=acl_internal(8, [(F_DST_ADDR, 31, 1)]) | INTERNAL_RESERVED)
+    run(model, acl_root(2, 0, root4.encode(), rules=(rule4,)), commit_point=1)
+    hit = model.expected(Key(dst_addr=ip4("10.1.2.3")), 1)
+    miss = model.expected(Key(dst_addr=ip4("200.0.0.1")), 1)
+    assert (hit.acl_hit, hit.rule_id, hit.qos) == (1, 7, 5)
+    assert (miss.acl_hit, miss.qos, miss.status) == (0, 9, RES_FORWARD)
+
+    # MEM_READ returns the word as stored, reserved bits included
+    assert read_back(model, MEM_ACL_L2, 8, leaf, secded.encode(leaf, 64)) == []
+    clean = leaf & ~LEAF_RESERVED
+    assert read_back(model, MEM_ACL_L2, 8, clean, secded.encode(clean, 64))
+
+    # IPv6 rule with bits 511:452 set, and a root leaf with mask bits 15:8
+    rule6 = AclRule(FAMILY_IPV6, 8, 1, AclAction(qos=6), dst_prefix=1 << 127, dst_len=1, dst_port_hi=0xFFFF)
+    run(model, acl_rule(2, 4, FAMILY_IPV6, rule6.encode() | RULE6_RESERVED), commit_point=2)
+    upper = AclRoot(family=FAMILY_IPV6, node=acl_leaf(4, 0xF004) | LEAF_RESERVED)
+    run(model, acl_root(3, 0, upper.encode(), rules=(rule6,)), status=ST_BAD_COMMAND)
+    run(model, acl_root(3, 0, AclRoot(family=FAMILY_IPV6, node=acl_leaf(4, 4)).encode(), rules=(rule6,)), commit_point=2)
+    for lane in range(4, 8):
+        run(model, mem_write(MEM_ACL_LANE0 + lane, 4, 3, check=0, encode=False), commit_point=3)
+    run(model, mem_write(MEM_ACL_ROOT, 6, upper.encode()), commit_point=3)
+    key = Key(family=FAMILY_IPV6, dst_addr=(1 << 127) | 5)
+    result = model.expected(key, 3)
+    assert (result.status, result.acl_hit, result.rule_id) == (RES_FORWARD, 1, 8)
+    word = rule6.encode() | RULE6_RESERVED
+    assert read_back(model, MEM_ACL_LANE0 + 2, 4, word, secded.encode(word, 512), commit_point=3) == []

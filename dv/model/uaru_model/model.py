@@ -23,6 +23,7 @@ from .acl import AclRoot, AclRule, acl_search, key_field, slot_lane
 from .codec import Result, bits, flow_hash, host_buckets
 from .hostlp import LONG_PREFIX_BITS, host_slot, lp_entry, lp_match, unpack_host_slot, unpack_lp_entry
 from .consts import (
+    ACL_LANES,
     ADDR_BITS,
     ALL_UNITS,
     FAMILY_IPV4,
@@ -105,7 +106,9 @@ WRITING_OPCODES = (
     OP_ACL_SWITCH,
     OP_MEM_INJECT,
 )
-WORD_MEMS = (MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER, MEM_ACL_ROOT)
+# Words the model holds as stored, reserved bits included, so MEM_READ of them is checked
+ACL_WORD_MEMS = tuple(range(MEM_ACL_ROOT, MEM_ACL_LANE0 + ACL_LANES))
+WORD_MEMS = (MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER) + ACL_WORD_MEMS
 COUNTER_MEMS = (MEM_RULE_COUNTER, MEM_NH_COUNTER)
 COUNTER_MASK = (1 << 64) - 1
 HOST_MEMS = tuple(range(MEM_HOST_SLOT0, MEM_HOST_SLOT0 + HOST_WAYS * HOST_SLOTS))
@@ -141,8 +144,8 @@ class TableState:
     """Routes, next hops, ECMP groups and member slots.
 
     routes maps (vrf, family) to {(length, top bits): route result}. words maps
-    (memory id, address) to the stored (data, check) of the three word tables, and a
-    missing word is the all-zero codeword.
+    (memory id, address) to the stored (data, check) of the next-hop, group, member and ACL
+    words, and a missing word is the all-zero codeword.
     """
 
     def __init__(self):
