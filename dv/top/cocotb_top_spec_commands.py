@@ -243,7 +243,7 @@ async def spec_cmd_reserved_every_opcode(dut):
     records = await env.run_commands([command for command, _ in dirty], limit=200_000)
     expect(records, [status for _, status in dirty])
 
-    # Words the model does not hold
+    # Node and lane words as sent
     node = await read_word(env, MEM_ACL_L2 + 2, 17)
     assert node.data == node_word and not node.syndrome, f"ACL_NODE stored {node.data:#x}, sent {node_word:#x}"
     rule = await read_word(env, MEM_ACL_LANE0 + 2, 9)
