@@ -43,7 +43,8 @@ The files are:
   COMMANDS or COMPLETIONS is compared with the transfers the monitor saw on the clock edges before
   the read's AR handshake.
 - ``scoreboard.py``: numbers keys from 0 after reset in acceptance order, as the specification does,
-  and checks every result and completion.
+  and checks every result and completion. A test that starts the block's numbering at another value
+  tells the model, and commit points are then taken back to key counts modulo 2^32.
 - ``builder.py``: command builder for every opcode, random tables and keys, and a table loader that
   programs next hops, ECMP groups, member slots and routes through real commands.
 - ``acl_tree.py``: the ACL decision-tree builder, which cuts the rule space as host software would
@@ -68,7 +69,10 @@ Every run uses a fixed seed. Verilator 5.052 builds the design with ``--assert``
 no flop or memory word starts at zero by default. Verilator draws these values from seed 1 unless
 ``+verilator+seed+`` names another, so every test starts from the same initial state, and
 ``test_top_random_init`` runs one scenario from eight other states. The bound checker modules of
-``rtl/sva.f`` are part of every build, and a failing assertion fails the test.
+``rtl/sva.f`` are part of every build, and a failing assertion fails the test. The one exception is
+``test_top_spec_wrap``, whose load of the key number register breaks the intake checker's step
+assertion once by design. That failure is let through with ``+verilator+error+limit+2``, so any
+further failure still ends the run, and the test must find exactly that one in the log.
 
 The environment holds ``clk`` low and ``rst_n`` high at time 0, drops ``rst_n`` a quarter period
 later, and gives the first rising clock edge one period after time 0. The reset synchronizer is thus
@@ -138,8 +142,9 @@ Tests
      - none
      - The scoreboard against hand-made events. It must hold results until a pending command's commit
        point and catch a wrong one, a commit point out of its bounds, a completion too early for the
-       keys below its commit point, a duplicated or lost result, a wrong counter total, and a
-       long-prefix repair that shows a command ahead of its commit point
+       keys below its commit point, a duplicated or lost result, a wrong counter total, a
+       long-prefix repair that shows a command ahead of its commit point, and a commit point one key
+       off on either side of the wrap at 2^32
    * - ``dv/unit/*``
      - unit
      - Units on their own, file by file under unit and model tests below
@@ -547,6 +552,22 @@ Tests
        long-prefix, ACL root, rule lane, next-hop, host slot, trie root and next-hop counter words
        must, where both errors reach the log in one cycle, log the one of the first memory in the
        log's order, count both and set the overflow flag
+   * - ``test_top_spec_wrap::test_spec_wrap[...]``
+     - small
+     - Key numbers across the wrap at 2^32. The intake's key number register
+       (``u_key_intake.slot_s1``, the one internal signal that Python reaches) is loaded while the
+       block is idle, so that the next key is numbered 600 or 200 below 2^32, and the load stands
+       for that many keys since reset. A SYNC right after it must report the loaded number. Under
+       keys in every clock, route, next-hop, ECMP, ACL and counter commands, commands that change
+       nothing and refused ones run before, across and after the wrap, and commit points within L
+       keys below 2^32 and above 0 must occur. Every result must match the model, and every key must
+       see the next-hop versions whose commit points are at or below its number in modular order,
+       with keys on both sides of each point near the wrap. Every commit point must be a bubble's
+       number no lower than the keys of L cycles before the last beat, each completion must come
+       after the keys below its point have passed their table reads, and COUNTER_READ and MEM_READ
+       of counters must count exactly the results between their points. Keys stopped at the numbers
+       2^32 - 1, 0 and 1 must give exactly those commit points to the commands sent after 2 L quiet
+       cycles, and 0 to a refused one
    * - ``test_top_scrub_rules::test_scrub_rules[...]``
      - small
      - Scrubber rules at the top. A single-bit error in one word of every memory and double-bit

@@ -149,12 +149,17 @@ def build_top(size):
     return folder
 
 
-def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plusargs=()):
+def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plusargs=(), assertion_failures=0):
     """Run cocotb module (a file name in dv/top without .py) on the size's build.
 
     testcase is a name or a list of names (all tests of the module when None). plusargs go
     to the simulator after the usual ones and name the run folder too. Fails the calling
     pytest test if the simulation fails or any cocotb test fails.
+
+    assertion_failures lets that many failed assertions pass without ending the run, and the
+    next one ends it as usual. The simulator then exits with an error code, which is not
+    taken as a failure, so the caller must check the log (sim.log next to the returned
+    results file) for exactly the failures it expects.
     """
     import pytest
     from cocotb_tools.check_results import get_results
@@ -177,6 +182,8 @@ def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plus
         if name in os.environ:
             environment[name] = os.environ[name]
     environment.update(extra_env or {})
+    if assertion_failures:
+        plusargs = [f"+verilator+error+limit+{assertion_failures + 1}"] + list(plusargs)
     runner = _runner()
     try:
         runner.test(
@@ -192,6 +199,10 @@ def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plus
             results_xml=str(results),
             log_file=test_dir / "sim.log",
         )
+    except RuntimeError:
+        # The simulator's exit code after a failed assertion that the error limit let pass
+        if not assertion_failures or not results.exists():
+            raise
     except SystemExit as stop:
         # Under pytest the runner exits when a cocotb test fails.
         if results.exists():

@@ -1,9 +1,11 @@
 """Key-order scoreboard of the top-level testbench.
 
 The monitor in env.py calls the on_* methods once per handshake, with the cycle number.
-Keys are numbered from 0 in acceptance order, and result n belongs to key n. A result is
-checked against the model once no command still in flight can have a commit point at or
-below its key's number, so every check uses the exact table of that key.
+Keys are counted from 0 in acceptance order, and result n belongs to key n. The block's own
+key numbers run modulo 2^32 from the model's first_key, and every commit point is taken back
+to a count before it is compared. A result is checked against the model once no command
+still in flight can have a commit point at or below its key's number, so every check uses
+the exact table of that key.
 """
 
 import bisect
@@ -236,30 +238,32 @@ class Scoreboard:
         check = self.model.complete(command, cpl)
         record.expected_status = check.expected_status
         errors = list(check.errors)
+        point = self.model.key_index(cpl.commit_point)
+        number = self.model.key_number
         if record.last_beat_cycle is None:
             errors.append("completion before the last beat of its command was accepted")
         else:
             bounded = cpl.commit_point != 0 or (cpl.status == ST_OK and command.opcode in WRITING_OPCODES)
-            if bounded and cpl.commit_point > keys_now:
-                errors.append(f"commit point {cpl.commit_point} above the {keys_now} keys accepted at completion")
-            if check.writes and cpl.commit_point < record.commit_floor:
+            if bounded and point > keys_now:
+                errors.append(f"commit point {cpl.commit_point} above {number(keys_now)}, the next key's number at completion")
+            if check.writes and point < record.commit_floor:
                 errors.append(
-                    f"commit point {cpl.commit_point} below the {record.commit_floor} keys accepted "
+                    f"commit point {cpl.commit_point} below {number(record.commit_floor)}, the next key's number "
                     f"{self.reach()} cycles before its last beat"
                 )
-            if check.writes and cpl.commit_point < record.keys_before:
+            if check.writes and point < record.keys_before:
                 self.early_commits += 1
-            if check.writes and 0 < cpl.commit_point <= len(self.accept_cycles) and self.latency is not None:
+            if check.writes and 0 < point <= len(self.accept_cycles) and self.latency is not None:
                 # Every key below the commit point must be past its table reads, which end
                 # well after stage L - 8, before the completion is sent.
-                last_key_cycle = self.accept_cycles[cpl.commit_point - 1]
+                last_key_cycle = self.accept_cycles[point - 1]
                 if presented_cycle < last_key_cycle + self.latency - 8:
                     errors.append(
                         f"completion valid in cycle {presented_cycle}, only {presented_cycle - last_key_cycle} "
-                        f"cycles after key {cpl.commit_point - 1} below its commit point was accepted"
+                        f"cycles after key {number(point - 1)} below its commit point was accepted"
                     )
-        if command.opcode == OP_SYNC and cpl.status == ST_OK and cpl.commit_point > keys_now:
-            errors.append(f"SYNC commit point {cpl.commit_point} above the {keys_now} keys accepted")
+        if command.opcode == OP_SYNC and cpl.status == ST_OK and point > keys_now:
+            errors.append(f"SYNC commit point {cpl.commit_point} above {number(keys_now)}, the next key's number")
         record.errors = errors
         for text in errors:
             self.error(f"command {record.number} ({command}): {text}")

@@ -96,6 +96,27 @@ def test_results_wait_for_commit_points(wrong):
     assert sb.final_check() == (not wrong)
 
 
+@pytest.mark.parametrize("commit_point, wrong", [(0, False), (0xFFFFFFFF, True), (1, True)])
+def test_commit_points_across_the_wrap(commit_point, wrong):
+    """Keys numbered 2^32 - 2, 2^32 - 1, 0 and 1, and a write that keys 0 and 1 see."""
+    model, sb = loaded_scoreboard()
+    model.first_key = (1 << 32) - 2
+    keys = [Key(tag=n, dst_addr=(10 << 24) | n) for n in range(4)]
+    accept_keys(sb, keys, 10)
+    change = nh_write(1, next_hop_entry(egress_port=9))
+    run_command(sb, change, beat_cycle=12, keys_before=3, commit_point=commit_point, completion_cycle=80, keys_now=4)
+
+    old = model_with_next_hops()
+    old.view.apply(("add", 0, FAMILY_IPV4, 8, 10, 1))
+    new = model_with_next_hops()
+    new.view.apply(new.decide(change)[1])
+    new.view.apply(("add", 0, FAMILY_IPV4, 8, 10, 1))
+    for number, key in enumerate(keys):
+        sb.on_result((old if number < 2 else new).expected(key, number).encode(), 62 + number, 62 + number)
+    assert sb.results_checked == 4
+    assert bool(sb.errors) == wrong
+
+
 def test_commit_point_bounds():
     model, sb = loaded_scoreboard()
     accept_keys(sb, [Key(tag=n) for n in range(4)], 10)

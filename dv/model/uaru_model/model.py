@@ -109,6 +109,7 @@ WORD_MEMS = (MEM_NEXT_HOP, MEM_ECMP_GROUP, MEM_ECMP_MEMBER, MEM_ACL_ROOT)
 COUNTER_MEMS = (MEM_RULE_COUNTER, MEM_NH_COUNTER)
 COUNTER_MASK = (1 << 64) - 1
 HOST_MEMS = tuple(range(MEM_HOST_SLOT0, MEM_HOST_SLOT0 + HOST_WAYS * HOST_SLOTS))
+KEY_NUMBER_MASK = (1 << 32) - 1
 
 
 def route_kind_of_length(family, length):
@@ -387,7 +388,7 @@ class CommitEntry:
     """A command that changed a table, with its commit point."""
 
     number: int  # command number in arrival order
-    commit_point: int
+    commit_point: int  # as a key count (see UaruModel.key_index)
     operation: tuple
     description: str
 
@@ -438,7 +439,7 @@ class CompletionCheck:
 class CounterEvent:
     """A counter read, inject or write, settled in key order at its commit point."""
 
-    commit_point: int
+    commit_point: int  # as a key count
     kind: str  # "read", "poison" or "write"
     mem: int
     index: int
@@ -459,12 +460,23 @@ class UaruModel:
     memory. allow_table_full does the same for TABLE_FULL on a host route, because the
     model does not track where the cuckoo search places routes. allow_ecc_error does the
     same for ECC_ERROR on route commands, for tests that plant uncorrectable words.
+
+    Keys are counted from 0 in acceptance order, and first_key is the block's number for the
+    first of them. The block numbers keys modulo 2^32, so a commit point is taken back to the
+    count with key_index().
     """
 
     def __init__(
-        self, size="full", allow_out_of_memory=False, allow_ecc_error=False, allow_table_full=False, units=None
+        self,
+        size="full",
+        allow_out_of_memory=False,
+        allow_ecc_error=False,
+        allow_table_full=False,
+        units=None,
+        first_key=0,
     ):
         self.size = size
+        self.first_key = first_key
         self.units = BLOCK_UNITS if units is None else frozenset(units)
         self.allow_out_of_memory = allow_out_of_memory
         self.allow_ecc_error = allow_ecc_error
@@ -494,6 +506,15 @@ class UaruModel:
 
     def built(self, unit):
         return unit in self.units
+
+    # KEY NUMBERS
+    def key_index(self, number):
+        """Count of the key that the block numbers number."""
+        return (number - self.first_key) & KEY_NUMBER_MASK
+
+    def key_number(self, index):
+        """The block's number of the key counted index."""
+        return (index + self.first_key) & KEY_NUMBER_MASK
 
     def depth(self, mem):
         return mem_depth(self.size, mem, self.units)
@@ -812,23 +833,26 @@ class UaruModel:
         # Commit point rules that need no cycle count
         if status in (ST_BAD_COMMAND, ST_UNSUPPORTED) and cpl.commit_point != 0:
             errors.append(f"commit point {cpl.commit_point} of a command with no table access, expected 0")
+        point = self.key_index(cpl.commit_point)
         ordered = writes or (cmd.opcode == OP_SYNC and status == ST_OK and accepted) or counter
         if ordered:
-            if cpl.commit_point < self.last_commit_point:
-                errors.append(f"commit point {cpl.commit_point} below an earlier one ({self.last_commit_point})")
-            self.last_commit_point = max(self.last_commit_point, cpl.commit_point)
+            if point < self.last_commit_point:
+                errors.append(
+                    f"commit point {cpl.commit_point} below an earlier one ({self.key_number(self.last_commit_point)})"
+                )
+            self.last_commit_point = max(self.last_commit_point, point)
 
         # Counter operations wait for the keys below their commit point
         if counter:
             _, what, mem, index, extra = operation
             if what == "read":
                 packets, byte_count = cpl.counter_value() if cpl.status == ST_OK else (0, 0)
-                self._counter_event(CounterEvent(cpl.commit_point, "read", mem, index, extra, cpl.status, packets, byte_count, f"command {number} ({cmd})"))
+                self._counter_event(CounterEvent(point, "read", mem, index, extra, cpl.status, packets, byte_count, f"command {number} ({cmd})"))
                 if extra:
                     self.head_poisoned.discard((mem, index))
             elif what == "poison":
                 self.head_poisoned.add((mem, index))
-                self._counter_event(CounterEvent(cpl.commit_point, "poison", mem, index, description=str(cmd)))
+                self._counter_event(CounterEvent(point, "poison", mem, index, description=str(cmd)))
             elif what == "write":
                 data, code = extra
                 value, _, _, uncorrectable = secded.decode(data, code, 128)
@@ -836,7 +860,7 @@ class UaruModel:
                     self.head_poisoned.add((mem, index))
                 else:
                     self.head_poisoned.discard((mem, index))
-                event = CounterEvent(cpl.commit_point, "write", mem, index, description=str(cmd))
+                event = CounterEvent(point, "write", mem, index, description=str(cmd))
                 event.status = ST_ECC_ERROR if uncorrectable else ST_OK
                 event.packets, event.bytes = value & COUNTER_MASK, value >> 64
                 self._counter_event(event)
@@ -845,7 +869,7 @@ class UaruModel:
         # Table change
         if writes and operation is not None:
             self.head.apply(operation)
-            self.commit_log.append(CommitEntry(number, cpl.commit_point, operation, str(cmd)))
+            self.commit_log.append(CommitEntry(number, point, operation, str(cmd)))
             if operation[0] == "word" and operation[1] not in WORD_MEMS:
                 self.opaque_writes += 1
             if operation[0] == "flip" and operation[1] not in WORD_MEMS:
