@@ -13,9 +13,9 @@ repair rule, CR-10 and CR-11 from the synthesized netlist, CR-12 and CR-13 from 
 interface specification for places where requests meet, CR-14 and CR-15 from the output register
 of the completion port and the layout of the host interface, CR-16 from timing the scrubber's
 pass, and CR-17 from a top-level test of deletes at exhaustion. This note keeps the result.
-The fixes are those of the specification (the interface specification and the architecture note),
-and the last column names the test or run that covers each one, or says plainly that there is none.
-A run outside CI is marked as such in its row.
+The fixes are those of the specification (Uaru-LPM interface specification and Uaru-LPM
+architecture), and the last column names the test or run that covers each one, or says plainly
+that there is none. A run outside CI is marked as such in its row.
 
 A test named ``review[case]`` is the pytest item ``test_review[case]`` of ``dv/top/test_top_review.py``,
 which runs the cocotb test of that name on the small build. In the same way ``faults[case]``,
@@ -25,7 +25,7 @@ runs on the full-size build. Other top-level tests are named by file and functio
 ``test_top_traffic::test_route_changes``. A case named with a unit folder, such as
 ``test_move_limit`` of ``dv/unit/cuckoo``, is a cocotb test of that unit's bench and runs inside the
 folder's pytest item (the host interface cases in ``test_host_if[full]``, the long-prefix cases in
-``test_hostlp_small``). A proof is named by its task in ``make formal``. The verification plan
+``test_hostlp_small``). A proof is named by its task in ``make formal``. The Verification plan
 describes each test.
 
 Findings
@@ -48,7 +48,8 @@ Findings
      - Every access of a command, fills included, goes through one queue and is performed in posting
        order, each in a bubble no older than the one of the previous access. The commit is the
        command's last access, so the queue order alone keeps every fill ahead of it at every key.
-       The ``maint_order.prove`` task of ``make formal`` proves the ordering (``formal/arbiter``).
+       The ``maint_order.prove`` task of ``make formal`` proves the ordering at the harness size
+       of three memories and a retire stage of 8 (``formal/arbiter``, Formal proofs, section Limits).
      - ``review[dr01_large_copy]``: a 30th prefix is added to a node holding 29, and later ones are
        added and removed beside it, at full key rate with every result checked against the commit log.
        ``review[dr01_child_block_copy]``: a level-3 node is given a child in every even chunk, and
@@ -264,8 +265,11 @@ Findings
      - Each memory decides from the slot one stage before its access stage and drives the macro
        controls from registers, and each unit has its own registered copy of the head.
      - ``maint_order.prove`` (``formal/arbiter``) and every top-level test. Outside CI, ``make synth``
-       showed the perform registers at +1,436.8 ps, and the whole-block run on commit 328e5ac meets
-       2,500 ps before placement (synthesis note, section Whole block at full size).
+       of the whole block on commit ffb0c03, the release RTL, has no negative setup slack at
+       2,500 ps before placement. Its worst path has +522.3 ps and every memory's macro inputs
+       +1,247.2 ps or more (Synthesis and timing, section Whole block at full size). The first run
+       after the change, on a commit that was not recorded, showed the perform registers at
+       +1,436.8 ps (section Current RTL of the same note).
    * - DR-21
      - Found while building the scrubber. A scrub access waiting in the queue counted as pending
        maintenance, so the intake inserted phase-7 bubbles for it and took key slots.
@@ -323,7 +327,7 @@ Findings
      - ``dv/unit/common`` ``test_sram`` (tile arrangements against an array model), every top-level
        test with L = 56, and, outside CI, ``make synth`` of the whole full-size block on commit
        ffb0c03, the release RTL (every memory's macro inputs +1,247.2 ps or more before placement,
-       synthesis note).
+       Synthesis and timing, section Whole block at full size).
    * - CR-04
      - The long-prefix array corrected, masked and compared all 128 entries in one cycle, and its
        unit synthesis never finished.
@@ -332,12 +336,14 @@ Findings
        ahead of the masked compare, and the length select is a registered tree. Single-bit errors
        are still corrected before the compare and double-bit errors still give LOOKUP_ERROR.
      - ``dv/unit/hostlp`` (``test_hostlp_small`` and ``test_hostlp_full``) and
-       ``unit_fault[long_prefix_errors]``. Outside CI, the full-size synthesis of ``uaru_long_prefix``
-       alone (364,011 cells, +1,042.2 ps before placement, synthesis note, section Registered macro
-       pins) and ``make synth`` of the whole block on commit 328e5ac, where the route lookup unit
-       that holds the compare has +782.9 ps. The unit run is the flow's ``synth`` step with
-       ``UARU_UNIT=uaru_long_prefix``, which no make target runs, and it was made with the first
-       version of the registered-pin wrappers.
+       ``unit_fault[long_prefix_errors]``. Outside CI, ``make synth`` of the whole block on commit
+       ffb0c03, the release RTL, where the route lookup unit that holds the compare has +805.5 ps
+       before placement (Synthesis and timing, section Whole block at full size), and the
+       full-size synthesis of ``uaru_long_prefix`` alone (364,011 cells, +1,042.2 ps before
+       placement, section Registered macro pins of the same note). The unit run was the flow's
+       ``synth`` step with ``UARU_UNIT=uaru_long_prefix``, made with the first version of the
+       registered-pin wrappers on a commit that was not recorded. ``make synth
+       SYNTH_UNIT=uaru_long_prefix`` runs the same step.
    * - CR-05
      - Mutant M40 was waived for a test gap, since no test flipped a counter word and then hit the
        same index inside the forwarding window.
@@ -353,7 +359,7 @@ Findings
    * - CR-06
      - The long-prefix repair cases (the unit case ``long_prefix_errors_repaired`` and the top-level
        ``test_hostlp_repair``) fail, one of them for an unknown cause.
-     - Unknown
+     - Test failure (the cause was found in the testbench and the model)
      - The unit case waited for its compare-array event one stage late, a test fault. The reference
        model dropped a repaired entry instead of reloading it from the golden copy, and the top-level
        test kept a second model of the repair. The model now reloads from the golden word and the
@@ -418,9 +424,10 @@ Findings
        ``test_top_csr_boundary::test_csr_counter_boundaries``, which aims each counter read's AR
        handshake at the last transfer of a burst and at one and two clocks after it, and the host
        interface checker. Outside CI, the port-group lines of the synthesis report on the small
-       netlist of commit 80ff6c4 (synthesis note, section Port groups of the small build), and
+       netlist of commit 80ff6c4 (Synthesis and timing, section Port groups of the small build), and
        ``make synth`` on commit ffb0c03, the release RTL: +522.3 ps, every port group +1,551.9 ps
-       or more, and ``m_cpl_axis_tready`` into IRQ_STATUS bit 3 at +1,920.8 ps through one cell. The host interface layout (``uaru_host_if`` in ``make pnr``) passed on commit b162fbf
+       or more, and ``m_cpl_axis_tready`` into IRQ_STATUS bit 3 at +1,920.8 ps through one cell.
+       The host interface layout (``uaru_host_if`` in ``make pnr``) passed on commit b162fbf
        (CR-15).
    * - CR-11
      - The small netlist of commit 9395878 failed the gate-level test in Icarus: 344 cycles after init,
@@ -431,11 +438,11 @@ Findings
        known update address in the hardware but X in the four-state netlist, because ABC shared
        logic with the lookup path's child address, built from lookup registers that no key had loaded
        yet. A SAT proof over the 689 cells of that cone shows the input is 0 for every value of the
-       unloaded flops, and no cell or macro model was at fault (synthesis note, Gate-level test). An
-       earlier audit of every flop without reset fixed three control hazards on the way. The lookup
-       registers of that cone, the intake's payload registers and the other lookup registers that
-       reach a memory address beside a maintenance address now reset to zero, so no key is needed
-       to make them known.
+       unloaded flops, and no cell or macro model was at fault (Synthesis and timing, section
+       Gate-level test). An earlier audit of every flop without reset fixed three control hazards
+       on the way. The lookup registers of that cone, the intake's payload registers and the other
+       lookup registers that reach a memory address beside a maintenance address now reset to zero,
+       so no key is needed to make them known.
      - ``test_top_random_init::test_gate_scenario_random_init`` (eight items, one per random
        initial state) and the completion checker's assertion that a cleared retirement flag belongs
        to a written entry. Outside CI, ``make gate`` and the reset check of ``make pnr`` pass on the
@@ -497,7 +504,7 @@ Findings
        (10.5 ms at 400 MHz), and the time per word with keys in every cycle at a starvation timer
        of 16. The requirements give no scrub rate, and the RTL is unchanged.
      - ``test_scrub_rules[scrub_pass_time]``, which checks every memory at SCRUB_INTERVAL 0, 1, 4,
-       5 and 10 over a whole pass, at 64 over ids 0 and 1, and with keys in every cycle
+       5 and 10 over a whole pass, at 64 over ids 0 and 1, and with keys in every cycle.
    * - CR-17
      - A ROUTE_DEL at exhaustion, run about 90,000 cycles after reset, stopped the simulation on the
        reclaim queue checker's push-order assertion. The checker compared the new push's bubble
@@ -508,7 +515,7 @@ Findings
        releases in order and an empty queue has nothing to order against. The formal runs assume
        the same, weaker, rule. The RTL is unchanged.
      - ``test_spec_limits[ipv6_trie_out_of_memory]``, which deletes at exhaustion after about
-       90,000 cycles, and ``reclaim_queue.prove`` in ``make formal`` with the weaker assumption
+       90,000 cycles, and ``reclaim_queue.prove`` in ``make formal`` with the weaker assumption.
 
 Results
 -------
@@ -523,10 +530,15 @@ one says so:
   ``long``)
 - ``make gate`` and the reset check on the netlist, which ``make pnr`` runs after the unit layouts
 - the unit layouts of ``make pnr``
-- ``make synth``, and the flow's ``synth`` step on one unit or on the small build, as the synthesis
-  note gives them
+- ``make synth``, and the flow's ``synth`` step on one unit or on the small build, as Synthesis and
+  timing gives them
 
 The last whole-block ``make synth`` ran on commit ffb0c03, whose RTL is the release RTL (that of
 b162fbf). The host interface's own synthesis, its layout, the reset check and ``make gate`` ran on
-the same RTL. A test that fails is listed in the known issues of the README
-with its reason.
+the same RTL. A test that fails is listed in the known issues of the README with its reason.
+
+The last CI run that passed every step was the two-core ``.ci/run`` of commit cc058d5 (330 tests,
+every proof and 37 mutant rows, CR-07). Its RTL is the release RTL. Two later changes have not been
+through a recorded run: nine top-level test files that now share helpers of ``review_support.py``,
+and the push-order rule of the reclaim queue checker, which ``reclaim_queue.prove`` and every
+simulation that holds the reclaim queue read.

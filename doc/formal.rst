@@ -1,10 +1,12 @@
 Formal proofs
 =============
 
-We prove two parts of the block with SymbiYosys, because simulation reaches their worst cases
-rarely: the ordered maintenance queue, which decides when every table access is made, and the
-result path, which decides when every result leaves. Each proof runs the shipped RTL inside a small
-harness in ``formal/``. The harness models only what surrounds the unit. Every property in the
+We prove five parts of the block with SymbiYosys, because simulation reaches their worst cases
+rarely: the ordered maintenance queue, which decides when every table access is made, the result
+path, which decides when every result leaves, the buddy allocator, the reclaim queue and the
+counter forwarding of the statistics unit. Each proof runs the shipped RTL inside a small harness in
+``formal/``, or with the unit's own checker for the allocator and the reclaim queue. The harness
+models only what surrounds the unit. Every property in the
 tables below except the ``tready`` miter is also written as concurrent SVA in a bound checker that
 Verilator runs in the unit and top-level tests. The invariants that only help the induction have
 no such copy.
@@ -208,11 +210,12 @@ Runs
 Every task runs from the folder of its job in ``formal/`` with a work folder under
 ``build/formal``. ``make formal`` runs the tasks two at a time, longest first, and fails if any of
 them ends in anything but a pass, which includes a failed, undecided or timed-out proof. Each job
-sets its own time limit, 900 s for the result path and the allocator and 300 s for the others. A task whose name
-ends in a number is bounded at that depth, and every other prove task is unbounded.
+sets its own time limit, 900 s for the result path and the allocator and 300 s for the others. A
+task whose name ends in a number is bounded at that depth, and every other prove task is unbounded.
 
-The times below are from one ``time make formal`` run on the current RTL, on a shared 8-core
-machine whose load average stayed between 32 and 38, so every task got well under a core. They
+The times below are from one ``time make formal`` run on a commit that was not recorded, before the
+release RTL, on a shared 8-core machine whose load average stayed between 32 and 38, so every task
+got well under a core. They
 give the wall time and, in parentheses, the CPU time. The whole target took 11 min 15 s of wall
 time and 8 min 10 s of CPU time, which on two idle cores is about 4 to 5 minutes.
 
@@ -288,12 +291,15 @@ time and 8 min 10 s of CPU time, which on two idle cores is about 4 to 5 minutes
 The depth of a prove task is the induction depth, and every proof holds for traces of any length.
 The cover depths only bound how far the cover runs look.
 
-The bound checkers ran in Verilator with the fabric unit tests (arbiter ordering, upstream after
-downstream, the 16-bit wrap and reset in mid-traffic) and with the top-level smoke and route
-change tests, on the RTL before the pin registers. Every assertion held. We have not rerun those
-tests for this note. The counter checker, now at stage 53 with the seven-cycle response, ran in
-the statistics unit test on the current RTL (flop and macro builds, both passed), and every
-assertion held. It has not been run in a top-level test yet.
+On the release RTL every task passed in the clean-clone ``.ci/run`` of commit 167e607 on eight
+cores and in the two-core ``.ci/run`` of commit cc058d5, where ``make formal`` took 116 s alone on
+the machine. The reclaim queue checker, whose push-order assumption ``reclaim_queue.prove`` uses,
+changed after commit cc058d5, and that task has not been run since.
+
+The bound checkers are in ``rtl/sva.f``, so every top-level test runs them. The ordering checker
+also runs in the fabric unit tests, the result path checker in the intake and output unit test, and
+the counter checker in the statistics unit test (flop and macro builds). In the two-core
+``.ci/run`` of commit cc058d5 all of these tests passed with every assertion on.
 
 We checked that the proofs can fail by running them on planted copies of the RTL, never on the
 shipped files. A BMC run from reset finds each of these. The runs were made on the RTL before the
@@ -370,14 +376,15 @@ Limits
 Allocator and reclaim queue
 ---------------------------
 
-The buddy allocator and the reclaim queue have their own proofs in ``formal/uaru_buddy_alloc.sby`` and
-``formal/uaru_reclaim_queue.sby``. The update protocol note lists their properties and results. The
-reclaim queue is proved unbounded with ``abc pdr`` at a depth of 4 entries. The allocator is proved
-unbounded by k-induction at 64 words in super-blocks of 8 (``MaxOrder`` 3), which takes every
-checker property except the refill counter, and a bounded run of 30 cycles at 16 words (task
-``bmc30``) adds the counter. The checker's invariants that hold in every state are what let the induction close. At
-256 words with the design's super-block of 64 the induction step was still running after 5 minutes
-and was stopped, so that size is not claimed. ``make formal`` runs every job above.
+The buddy allocator and the reclaim queue have their own proofs in ``formal/uaru_buddy_alloc.sby``
+and ``formal/uaru_reclaim_queue.sby``. Update visibility protocol, section Proofs and tests, lists
+their properties and results. The reclaim queue is proved unbounded with ``abc pdr`` at a depth of 4
+entries. The allocator is proved unbounded by k-induction at 64 words in super-blocks of 8
+(``MaxOrder`` 3), which takes every checker property except the refill counter, and a bounded run of
+30 cycles at 16 words (task ``bmc30``) adds the counter. The checker's invariants that hold in every
+state are what let the induction close. At 256 words with the design's super-block of 64 the
+induction step was still running after 5 minutes and was stopped, so that size is not claimed.
+``make formal`` runs every job above.
 
 Counter forwarding
 ------------------

@@ -110,7 +110,8 @@ Every unit of the block has rows in the table:
      - ``host``
      - M05, M12, M27, M32
 
-Each file has one test, the quickest unit test that drives its logic. The SRAM wrappers use the macro
+Each file has one test, the quickest unit test that drives its logic. The buddy allocator is the
+exception, with two (see Results). The SRAM wrappers use the macro
 build of ``test_sram``, which also keeps the small shapes in flops, so both branches of each wrapper
 run. The host interface uses the full-size build, because the small build runs only four of its
 tests. The fabric files use the whole ``test_fabric.py``, because each case covers one block only.
@@ -186,9 +187,11 @@ Results
 -------
 
 The first run took 9.3 minutes with ``-j 4`` on the shared eight-core machine, under a load average
-of 25 to 45 from other builds, including one baseline run of each of the eight named tests. We have
-not timed ``-j 2`` on an idle two-core machine. The slowest test is ``test_route_engine`` (about
-two minutes here), and every other test took 30 to 90 seconds with its Verilator build.
+of 25 to 45 from other builds, including one baseline run of each of the eight named tests. The
+slowest test was ``test_route_engine`` (about two minutes there), and every other test took 30 to
+90 seconds with its Verilator build. The two-core ``.ci/run`` of commit cc058d5 later ran all 37
+rows of the present table, without their baselines, in 969 s of wall time and 1,934 s of CPU time,
+alone on the machine.
 
 Of the 30 first rows, 25 were killed, one survived and was proved equivalent, two did not build and
 two survived:
@@ -213,10 +216,10 @@ two survived:
   8 words of 4 bits. This is an equivalence under the port's own rule, not at every cycle of the
   port. We checked that the same proof fails when the gate inverts the read data.
 
-The table now holds 30 rows, 15 control and 15 datapath: 29 killed and one proved equivalent under
-the port's rule (M01). That proof does not cover the cycles in which the port leaves ``rdata``
-undefined, as said above. No row was waived at that point. ``make mutants`` runs every row with
-``-j 4`` in CI.
+After the first draw the table held 30 rows, 15 control and 15 datapath: 29 killed and one proved
+equivalent under the port's rule (M01). That proof does not cover the cycles in which the port
+leaves ``rdata`` undefined, as said above. No row was waived at that point. M01 left the table
+later with its line (see Registered macro pins), and ``M01.eqy`` is no longer run.
 
 Second draw
 ~~~~~~~~~~~
@@ -274,6 +277,13 @@ gone and the row left the table for ``dv/mutants/removed.csv``. ``draw.py --add-
 --kinds control`` drew M50 in its place, and the table was committed before it ran. It was killed
 by ``test_intake_and_output``.
 
-The results of every row are in ``dv/mutants/mutants.csv``. No row is waived, and M36 and M40 are
-proved equivalent by eqy.
+The results of every row are in ``dv/mutants/mutants.csv``. The table holds 37 rows, 18 control and
+19 datapath, and 13 rows have left it for ``dv/mutants/removed.csv``. 35 rows are killed, M36 and
+M40 are proved equivalent by eqy, and no row is waived. All 37 passed in the clean-clone
+``.ci/run`` of commits 167e607 and cc058d5, whose RTL is the release RTL.
+
+``make ci`` runs the table without the runs of the named tests on the unmutated RTL
+(``--no-baseline``), because the suite beside it runs those tests on the same sources. On six cores
+or more it runs two copies at a time beside the suite, and on fewer it runs one copy per core after
+the suite. ``make mutants`` alone keeps the baseline runs and runs half as many copies as cores, rounded up.
 

@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-Uaru-LPM is verified at the top level by a cocotb testbench that drives ``uaru_top`` through its five
+Uaru-LPM is tested at the top level by a cocotb testbench that drives ``uaru_top`` through its five
 ports and checks every result and every completion against a Python reference model. The model and
 the tests are written from the interface specification alone. They never read a trie word to decide
 an expected value, and the only use of trie words is to find the address of a node in which a test
@@ -63,12 +63,13 @@ arrives and never decreases. It may fall below the keys accepted when the comman
 bubble already in the pipeline can perform the command's write, but not below the keys accepted L
 cycles before the command's last beat was accepted.
 
-Every run uses a fixed seed. Verilator 5.052 builds the design with ``--assert`` and
+Every run uses a fixed cocotb seed. Verilator 5.052 builds the design with ``--assert`` and
 ``--x-assign unique --x-initial unique``, and the simulation runs with ``+verilator+rand+reset+2``, so
-no flop or memory word starts at zero by default. Verilator draws these values from seed 1 unless
-``+verilator+seed+`` names another, so every test starts from the same initial state, and
-``test_top_random_init`` runs one scenario from eight other states. The bound checker modules of
-``rtl/sva.f`` are part of every build, and a failing assertion fails the test.
+no flop or memory word starts at zero by default. No test except ``test_top_random_init`` passes
+``+verilator+seed+``, so Verilator takes a new seed from the system in every run and the initial
+state changes from run to run. ``test_top_random_init`` runs one scenario from eight fixed states.
+The bound checker modules of ``rtl/sva.f`` are part of every build, and a failing assertion fails
+the test.
 
 The environment holds ``clk`` low and ``rst_n`` high at time 0, drops ``rst_n`` a quarter period
 later, and gives the first rising clock edge one period after time 0. The reset synchronizer is thus
@@ -186,8 +187,9 @@ Tests
        first, and ``ALLOC_FREE`` must return to its value after init
    * - ``test_top_review::test_review[...]``
      - small
-     - The cases of the design review that the built blocks can show, listed below, and a prefix
-       length sweep
+     - The cases of the design review that the ports can show, and four rule cases (malformed
+       commands under traffic, SYNC ordering, profile fields and a prefix length sweep), all listed
+       below
    * - ``test_top_review::test_stride_values``, ``test_child_address_by_popcount``,
        ``test_node_children_from_routes``, ``test_internal_bits`` and ``test_errlog_entry_fields``
      - none
@@ -673,14 +675,14 @@ Tests
        through the first must reach at least 48 of its 64 next hops. The last next hop, member
        slot, next-hop counter, rule counter, ACL node, rule row and route result word must be taken
 
-Every new unit also has its own testbench against a Python model written from the specification:
-``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
-command between its golden and array writes), ``dv/unit/cuckoo`` (the host and
-long-prefix update engines against a cuckoo model, fill to failure, move limit, bucket budget,
-abort between moves), ``dv/unit/aclwalk`` (walker, version switch and ACL command checks),
+The units added after the IPv4 trie path also have their own testbenches against Python models
+written from the specification: ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a
+repair that meets a route command between its golden and array writes), ``dv/unit/cuckoo`` (the
+host and long-prefix update engines against a cuckoo model, fill to failure, move limit, bucket
+budget, abort between moves), ``dv/unit/aclwalk`` (walker, version switch and ACL command checks),
 ``dv/unit/aclleaf`` (rule compares, ties, every slot mask, lane errors), ``dv/unit/stats`` (same
-index every cycle, reads, clears, flips, poisoned words) and ``dv/unit/scrub`` (walk, rate, drop rule,
-timer, inject positions).
+index every cycle, reads, clears, flips, poisoned words) and ``dv/unit/scrub`` (walk, rate, drop
+rule, timer, inject positions).
 
 The review cases are:
 
@@ -721,8 +723,8 @@ The review cases are:
   sibling of the path to the next so that all of them share one node per level, the /0 route of both
   families, and every refused length.
 
-Every test prints its measured figures and asserts them against the requirement's target. Most tests
-also assert that their own case was reached (for example, that keys crossed the node being copied,
+Every test that measures a figure of the requirements prints it and asserts it against the target.
+Most tests also assert that their own case was reached (for example, that keys crossed the node being copied,
 that the result port stalled, or that a key matched each prefix length), so a case that is silently
 missed fails the test.
 
@@ -888,7 +890,8 @@ and a cover property that is not in the list, not built, or never hit fails the 
 The remaining items of the plan cannot be seen at the ports, so the tests that reach them assert
 that they did:
 
-- The VRF taken from a profile override: ``test_top_traffic`` and ``profile_fields``.
+- The VRF taken from a profile override: ``test_top_traffic``, ``vrf_walking_ones`` and
+  ``results_vrf_family_isolation``. ``profile_fields`` reads the field back only.
 - Every refused prefix length and the other malformed payloads (route kind 2 or 3, table index out of
   range, ``slot_count`` above 4,096, unbuilt memory id, address out of range):
   ``prefix_lengths`` and ``malformed_under_traffic``.
@@ -1012,9 +1015,10 @@ of its ``.sby`` file. ``make hostfill`` and ``make gate`` run without a per-test
 Two-core run
 ~~~~~~~~~~~~
 
-We ran ``.ci/run`` on a clean clone of commit 4e9b13f under ``taskset -c 0,1`` while the machine ran
-other jobs, at a load average of 6 to 21 over the run. It did not reach the end, so the two-core CI
-time is not measured.
+We first ran ``.ci/run`` on a clean clone of commit 4e9b13f under ``taskset -c 0,1`` while the
+machine ran other jobs, at a load average of 6 to 21 over the run. It did not reach the end. The
+two-core CI time was measured later, on commit cc058d5 with nothing else on the machine (3,797 s,
+see the end of Measured figures).
 
 .. list-table::
    :header-rows: 1
@@ -1137,8 +1141,9 @@ the unit simulations about 370 s and the model tests 8 s. The ``-O1`` change was
 builds only, not on a whole suite run. From the rows above we estimate a whole CI run at about
 8,100 s of CPU time before and 6,400 s now, which is about an hour on two cores kept busy. On eight
 cores the critical path is the route lookup build followed by the full-size top-level build and
-its longest simulation, and we estimate it at 15 to 20 minutes. Both are estimates, not
-measurements.
+its longest simulation, and we estimate it at 15 to 20 minutes. Both were estimates. The runs
+below measured them later on larger suites: 18.7 minutes on eight cores (commit 167e607, 264
+tests) and 7,445 s of CPU time on two cores (commit cc058d5, 330 tests).
 
 The suite had grown since that run to 211 tests. A clean-clone ``.ci/run`` on eight cores, beside
 two synthesis runs and on a commit that was not recorded, ran all of them on the coverage builds,
@@ -1155,9 +1160,9 @@ the lowest unit at 95.6 % line and 89.5 % branch.
 On commit 2b4dd4a, 232 tests, a clean-clone ``.ci/run`` ran ``make coverage`` with five workers
 beside three layouts, at a load average up to 30, and all 232 tests passed. It gave 99.6 % line
 (1,113 of 1,118 points) and 98.4 % branch (1,460 of 1,484) coverage over 139 simulations, with all 60
-cover points hit, in 3,978 s of wall time and 7,833 s of user CPU time. In the same run every mutant row passed, and the proofs passed except the
-result-path order proof, which timed out at its 900 s limit. Run alone on the same RTL it passed
-with 152 s of CPU time.
+cover points hit, in 3,978 s of wall time and 7,833 s of user CPU time. In the same run every
+mutant row passed, and the proofs passed except the result-path order proof, which timed out at
+its 900 s limit. Run alone on the same RTL it passed with 152 s of CPU time.
 
 On commit 328e5ac, 232 tests, a clean-clone ``.ci/run`` under ``taskset -c 0,1`` ran every target
 one after another, while a whole-block synthesis and layouts held the other six cores. All 232
@@ -1180,20 +1185,25 @@ test. The change touches no mutant line and no proof harness. A clean-clone ``.c
 167e607, which has that RTL and the interrupt and completion rule tests, passed every step on eight
 cores in 18.7 minutes: 264 tests, 37 of 37 mutant rows, every proof, 99.6 % line and 98.4 % branch
 coverage and 60 of 60 cover points. The scrubber rule tests came after it and ran alone in
-``make test`` (6 passed and ``scrub_pass_time`` failed as expected).
+``make test`` (6 passed and ``scrub_pass_time`` failed as expected). After the specification took
+the measured pass time (CR-16 of the design review), ``scrub_pass_time`` passed as a plain test in
+the run of commit cc058d5 below.
 
 On commit cc058d5, 330 tests, a clean-clone ``.ci/run`` under ``taskset -c 0,1`` with an empty HOME
 and nothing else on the machine passed every step in 3,797 s of wall time, with 7,445 s of user and
 system CPU time and a peak of 13.2 GB. The proofs passed in 116 s, elab in 46 s beside lint in
 160 s, the 330 tests on the coverage builds in 2,542 s with two workers, and the 37 mutant rows in
 969 s. Coverage was 99.6 % line (1,113 of 1,118 points) and 98.4 % branch (1,459 of 1,482) over 235
-simulations, with all 60 cover points hit. These are the figures that the README gives.
+simulations, with all 60 cover points hit. These are the figures that the README gives. Since
+then nine top-level test files have moved to shared helpers of ``review_support.py`` and the
+push-order rule of the reclaim queue checker has changed, and neither change has been through a
+recorded run of the suite or of ``reclaim_queue.prove``.
 
 Proofs and mutants
 ------------------
 
-``make formal`` runs the twelve SymbiYosys tasks of ``FORMAL_TASKS`` in the Makefile. The formal
-note gives each harness and property, and its section Runs gives the result and time of every task
+``make formal`` runs the twelve SymbiYosys tasks of ``FORMAL_TASKS`` in the Makefile. Formal proofs
+gives each harness and property, and its section Runs gives the result and time of every task
 in one run of ``make formal``, whose commit it does not record. In that run every task passed. The
 prove tasks hold unbounded, the bounded task found no failure in 30 cycles, and the cover tasks
 reached all their covers. The later runs were made on clean clones:
@@ -1241,9 +1251,9 @@ whose place M50 was drawn. The table records 35 mutants killed, while M36 and M4
 proved equivalent by their ``eqy`` runs. On commit 56bf73a all 37 were run again with one copy at a
 time: 35 killed and M36 and M40 proved equivalent. The builds of M46, M47 and M49 were killed out of
 memory by a layout beside them and counted as build errors, so those three and M50, whose run was
-cut off, were run again and killed. In the clean-clone ``.ci/run`` of commits 2b4dd4a and 328e5ac every row
-passed again, without the runs of the named tests on the unchanged RTL, which ``make ci`` leaves to
-the suite. The mutation note describes the method and the runs.
+cut off, were run again and killed. In the clean-clone ``.ci/run`` of commits 2b4dd4a, 328e5ac,
+167e607 and cc058d5 every row passed again, without the runs of the named tests on the unchanged
+RTL, which ``make ci`` leaves to the suite. Mutation testing describes the method and the runs.
 
 Not yet covered
 ---------------
@@ -1255,3 +1265,12 @@ Not yet covered
   90 % through the RTL would take several hours.
 - The clear of a moved entry's old slot after an abort in the moves (DR-17) cannot be reached from the
   ports, so only ``dv/unit/cuckoo`` covers it.
+- Some rules of the interface specification have no top-level test: the wrap of key numbers at
+  2\ :sup:`32`, keys through ACL words stored with reserved bits set, TABLE_FULL after an IPv6 fill
+  of the full-size tables, and an ACL near 16K rules at full size. The small build's 128 rule rows
+  are filled by ``test_review_rows[dr05_rule_slots_full]``.
+- The ``seed`` argument of ``run_top`` reaches only cocotb's own generator, which no test draws
+  from, so each top-level test repeats one stimulus in every run. Only the random initial state of
+  Verilator changes from run to run.
+- The proofs run at the small sizes that Formal proofs gives in its section Limits and under
+  Allocator and reclaim queue and Counter forwarding.
