@@ -6,9 +6,9 @@ rarely: the ordered maintenance queue, which decides when every table access is 
 path, which decides when every result leaves, the buddy allocator, the reclaim queue and the
 counter forwarding of the statistics unit. Each proof runs the shipped RTL inside a small harness in
 ``formal/``, or with the unit's own checker for the allocator and the reclaim queue. The harness
-models only what surrounds the unit. Every property in the
-tables below except the ``tready`` miter is also written as concurrent SVA in a bound checker that
-Verilator runs in the unit and top-level tests. The invariants that only help the induction have
+models only what surrounds the unit. Every property in the tables below except the ``tready`` miter
+is also written as concurrent SVA in a bound checker that Verilator runs in the unit and top-level
+tests. The invariants that only help the induction have
 no such copy.
 
 Maintenance ordering
@@ -215,9 +215,9 @@ task whose name ends in a number is bounded at that depth, and every other prove
 
 The times below are from one ``time make formal`` run on a commit that was not recorded, before the
 release RTL, on a shared 8-core machine whose load average stayed between 32 and 38, so every task
-got well under a core. They
-give the wall time and, in parentheses, the CPU time. The whole target took 11 min 15 s of wall
-time and 8 min 10 s of CPU time, which on two idle cores is about 4 to 5 minutes.
+got well under a core. They give the wall time and, in parentheses, the CPU time. The whole target
+took 11 min 15 s of wall time and 8 min 10 s of CPU time, which on two idle cores is about 4 to 5
+minutes.
 
 .. list-table::
    :header-rows: 1

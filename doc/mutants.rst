@@ -111,10 +111,10 @@ Every unit of the block has rows in the table:
      - M05, M12, M27, M32
 
 Each file has one test, the quickest unit test that drives its logic. The buddy allocator is the
-exception, with two (see Results). The SRAM wrappers use the macro
-build of ``test_sram``, which also keeps the small shapes in flops, so both branches of each wrapper
-run. The host interface uses the full-size build, because the small build runs only four of its
-tests. The fabric files use the whole ``test_fabric.py``, because each case covers one block only.
+exception, with two (see Results). The SRAM wrappers use the macro build of ``test_sram``, which
+also keeps the small shapes in flops, so both branches of each wrapper run. The host interface uses
+the full-size build, because the small build runs only four of its tests. The fabric files use the
+whole ``test_fabric.py``, because each case covers one block only.
 
 A drawn table is never redrawn. ``draw.py --add-unit`` appends rows for a unit that joins later and
 skips lines already in the table. A row leaves the table only when its mutant does not build or its
@@ -278,12 +278,13 @@ gone and the row left the table for ``dv/mutants/removed.csv``. ``draw.py --add-
 by ``test_intake_and_output``.
 
 The results of every row are in ``dv/mutants/mutants.csv``. The table holds 37 rows, 18 control and
-19 datapath, and 13 rows have left it for ``dv/mutants/removed.csv``. 35 rows are killed, M36 and
-M40 are proved equivalent by eqy, and no row is waived. All 37 passed in the clean-clone
+19 datapath, and 13 rows have left it for ``dv/mutants/removed.csv``. Of the 37, 35 are killed and
+M36 and M40 are proved equivalent by eqy. No row is waived. All 37 passed in the clean-clone
 ``.ci/run`` of commits 167e607 and cc058d5, whose RTL is the release RTL.
 
 ``make ci`` runs the table without the runs of the named tests on the unmutated RTL
 (``--no-baseline``), because the suite beside it runs those tests on the same sources. On six cores
 or more it runs two copies at a time beside the suite, and on fewer it runs one copy per core after
-the suite. ``make mutants`` alone keeps the baseline runs and runs half as many copies as cores, rounded up.
+the suite. ``make mutants`` alone keeps the baseline runs and runs half as many copies as cores,
+rounded up.
 
