@@ -25,8 +25,8 @@ runs on the full-size build. Other top-level tests are named by file and functio
 ``test_top_traffic::test_route_changes``. A case named with a unit folder, such as
 ``test_move_limit`` of ``dv/unit/cuckoo``, is a cocotb test of that unit's bench and runs inside the
 folder's pytest item (the host interface cases in ``test_host_if[full]``, the long-prefix cases in
-``test_hostlp_small``). A proof is named by its task in ``make formal``. The Verification plan
-describes each test.
+``test_hostlp_small``). A proof is named by its task in ``make formal``. Verification plan,
+section Tests, describes each test.
 
 Findings
 --------
