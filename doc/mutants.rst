@@ -219,7 +219,7 @@ two survived:
 After the first draw the table held 30 rows, 15 control and 15 datapath: 29 killed and one proved
 equivalent under the port's rule (M01). That proof does not cover the cycles in which the port
 leaves ``rdata`` undefined, as said above. No row was waived at that point. M01 left the table
-later with its line (see Registered macro pins), and ``M01.eqy`` is no longer run.
+later with its line (see Registered macro pins), and ``M01.eqy`` was removed with it.
 
 Second draw
 ~~~~~~~~~~~
