@@ -92,12 +92,12 @@ module uaru_acl_cmd_check
 
   function automatic logic rule4_bad(input acl_rule4_t rule);
     return rule.valid && ((rule.src_len > MaxIpv4Len) || (rule.dst_len > MaxIpv4Len) ||
-        action_bad(rule.action) || counter_bad(rule.action, rule.rule_id));
+                          action_bad(rule.action) || counter_bad(rule.action, rule.rule_id));
   endfunction
 
   function automatic logic rule6_bad(input acl_rule6_t rule);
     return rule.valid && ((rule.src_len > MaxIpv6Len) || (rule.dst_len > MaxIpv6Len) ||
-        action_bad(rule.action) || counter_bad(rule.action, rule.rule_id));
+                          action_bad(rule.action) || counter_bad(rule.action, rule.rule_id));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

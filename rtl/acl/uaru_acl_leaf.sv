@@ -220,8 +220,9 @@ module uaru_acl_leaf
   // error too, so that no counter is aliased.
   logic counter_beyond_s41;
 
-  assign counter_beyond_s41 = winner_s41.match && winner_s41.action.count &&
-      !rule_counter_in_range(winner_s41.rule_id);
+  assign counter_beyond_s41 = winner_s41.match && winner_s41.action.count && !rule_counter_in_range(
+      winner_s41.rule_id
+  );
 
   always_comb begin
     out_s41 = '0;

@@ -117,17 +117,18 @@ module uaru_acl_walk_level
   // index and joins the read enable at the end. A child block beyond the next
   // bank, or a leaf row beyond the lanes, ends the walk with an error.
   assign child_wanted_s2 = HasChild && node_ok_s2 && (internal_s2.kind == ACL_NODE_INTERNAL);
-  assign leaf_wanted_s2  = node_ok_s2 && (leaf_s2.kind == ACL_NODE_LEAF);
-  assign row_beyond_s2   = 32'(leaf_s2.row) >= AclRows;
+  assign leaf_wanted_s2 = node_ok_s2 && (leaf_s2.kind == ACL_NODE_LEAF);
+  assign row_beyond_s2 = 32'(leaf_s2.row) >= AclRows;
 
   if (HasChild) begin : g_block_range
-    logic [CutShiftW:0] total_width;
+    logic [  CutShiftW:0] total_width;
     logic [BlockEndW-1:0] block_end;
 
     assign total_width = (CutShiftW + 1)'(internal_s2.cut0.width) +
         (CutShiftW + 1)'(internal_s2.cut1.width) + (CutShiftW + 1)'(internal_s2.cut2.width);
-    assign block_end = BlockEndW'(internal_s2.child_base) +
-        (BlockEndW'(1) << total_width[$clog2(AclCutIdxMaxW+1)-1:0]);
+    assign block_end = BlockEndW'(internal_s2.child_base) + (BlockEndW'(1) << total_width[$clog2(
+        AclCutIdxMaxW+1
+    )-1:0]);
     assign block_beyond_s2 = (total_width > (CutShiftW + 1)'(AclCutIdxMaxW)) ||
         (32'(block_end) > ChildDepth);
   end else begin : g_no_block

@@ -2,46 +2,46 @@
 module uaru_cmd_sequencer
   import uaru_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input logic clk,
+    input logic rst_n,
     // parser
-    input  logic                         parser_seq_valid,
-    output logic                         seq_parser_ready,
-    input  cmd_t                         parser_seq_cmd,
-    input  logic                         parser_seq_bad,
+    input logic parser_seq_valid,
+    output logic seq_parser_ready,
+    input cmd_t parser_seq_cmd,
+    input logic parser_seq_bad,
     // completion slots
-    input  logic                         cpl_seq_slot_free,
-    input  logic                         cpl_seq_read_free,
-    output logic                         seq_cpl_reserve,
-    output logic                         seq_cpl_reserve_read,
-    output logic                         seq_cpl_push,
-    output cpl_header_t                  seq_cpl_header,
-    output logic                         seq_cpl_wait,            // completion waits for a retire
-    output logic        [BubbleSeqW-1:0] seq_cpl_wait_seq,
+    input logic cpl_seq_slot_free,
+    input logic cpl_seq_read_free,
+    output logic seq_cpl_reserve,
+    output logic seq_cpl_reserve_read,
+    output logic seq_cpl_push,
+    output cpl_header_t seq_cpl_header,
+    output logic seq_cpl_wait,  // completion waits for a retire
+    output logic [BubbleSeqW-1:0] seq_cpl_wait_seq,
     // table writer
-    output logic                         seq_writer_start,
-    output cmd_t                         seq_writer_cmd,
-    input  logic                         writer_seq_done,
-    input  cmd_status_e                  writer_seq_status,
-    input  logic        [  CplDataW-1:0] writer_seq_data,
+    output logic seq_writer_start,
+    output cmd_t seq_writer_cmd,
+    input logic writer_seq_done,
+    input cmd_status_e writer_seq_status,
+    input logic [CplDataW-1:0] writer_seq_data,
     // route engine
-    output logic                         host_route_cmd_valid,
-    output cmd_t                         host_route_cmd,
-    input  logic                         route_host_cmd_ready,
-    input  logic                         route_host_done_valid,
-    input  cmd_status_e                  route_host_done_status,
+    output logic host_route_cmd_valid,
+    output cmd_t host_route_cmd,
+    input logic route_host_cmd_ready,
+    input logic route_host_done_valid,
+    input cmd_status_e route_host_done_status,
     // executors outside the host interface (index executor_e)
-    output logic        [NumExecutor-1:0] host_exe_start,
-    output cmd_t                          host_exe_cmd,
-    input  logic        [NumExecutor-1:0] exe_host_done,
-    input  cmd_status_e                   exe_host_status         [NumExecutor],
-    input  logic        [   CplDataW-1:0] exe_host_data           [NumExecutor],
-    input  logic        [ BeatCountW-1:0] exe_host_beats          [NumExecutor],
+    output logic [NumExecutor-1:0] host_exe_start,
+    output cmd_t host_exe_cmd,
+    input logic [NumExecutor-1:0] exe_host_done,
+    input cmd_status_e exe_host_status[NumExecutor],
+    input logic [CplDataW-1:0] exe_host_data[NumExecutor],
+    input logic [BeatCountW-1:0] exe_host_beats[NumExecutor],
     // performed accesses
     /* verilator lint_off UNUSEDSIGNAL */
-    input  maint_perf_t                  fabric_req_perf,         // write flag not needed
+    input maint_perf_t fabric_req_perf,  // write flag not needed
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         host_intake_pending
+    output logic host_intake_pending
 );
 
   localparam int unsigned MemReadCplBeats = 5;
@@ -162,9 +162,8 @@ module uaru_cmd_sequencer
     end
   end
 
-  assign seq_writer_start = start && !parser_seq_bad && !is_route &&
-      !is_exe;
-  assign seq_writer_cmd = parser_seq_cmd;
+  assign seq_writer_start = start && !parser_seq_bad && !is_route && !is_exe;
+  assign seq_writer_cmd   = parser_seq_cmd;
 
   always_comb begin
     host_exe_start = '0;

@@ -1,7 +1,7 @@
 `verilator_config
 
-// The package holds constants for units that are not built yet (host table, ACL, counters,
-// scrubber), so some stay unused in this build.
+// No unit of the shipped build reads four of the package constants (EcmpGroupIdxW,
+// MaxBlockWords, GraceCycles, and StageRetire, which only the maintenance order checker reads).
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/uaru_pkg.sv"
 
 // The reset synchronizer is reset asynchronously by the raw reset and clocks a constant in,

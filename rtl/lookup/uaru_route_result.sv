@@ -33,7 +33,7 @@ module uaru_route_result
   typedef struct packed {
     lookup_key_t  key;
     logic         read;
-    logic         beyond;  // the result word lies beyond the memory
+    logic         beyond;       // the result word lies beyond the memory
     logic         error;
     trie_best_t   best;
     table_match_t host;

@@ -12,7 +12,7 @@ module uaru_mem_inject
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                       inject_host_done,
     output cmd_status_e                inject_host_status,
-    output logic        [CplDataW-1:0] inject_host_data,  // always zero
+    output logic        [CplDataW-1:0] inject_host_data,         // always zero
     // maintenance bus
     output logic                       inject_fabric_req_valid,
     output maint_req_t                 inject_fabric_req,

@@ -8,18 +8,20 @@ module uaru_acl_walk_level_sva
 ) (
     // A checker watches only some fields of the records it is given
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic      clk,
-    input logic      rst_n,
-    input acl_walk_t parent_level_walk_sm1,
-    input logic      level_ram_rd_en_sm1,
-    input logic      ram_level_err_s2,
-    input acl_walk_t level_child_walk_s2,
-    input acl_key_t key_s2,
+    input logic          clk,
+    input logic          rst_n,
+    input acl_walk_t     parent_level_walk_sm1,
+    input logic          level_ram_rd_en_sm1,
+    input logic          ram_level_err_s2,
+    input acl_walk_t     level_child_walk_s2,
+    input acl_key_t      key_s2,
     input acl_internal_t internal_s2
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned ChildDepth = (Level < AclLevels) ? mem_depth(acl_level_mem(Level + 1)) : 0;
+  localparam int unsigned ChildDepth = (Level < AclLevels) ? mem_depth(
+      acl_level_mem(Level + 1)
+  ) : 0;
 
   // Records leave exactly three cycles after they enter, counted from reset
   logic [1:0] warm;
@@ -96,7 +98,9 @@ module uaru_acl_walk_level_sva
     a_child_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       level_child_walk_s2.key.slot.valid && level_child_walk_s2.read
-        |-> 32'(internal_s2.child_base) + 32'(acl_child_index(key_s2, internal_s2)) < ChildDepth);
+        |-> 32'(internal_s2.child_base) + 32'(acl_child_index(
+        key_s2, internal_s2
+    )) < ChildDepth);
   end
 
   a_leaf_row_in_range :

@@ -26,11 +26,11 @@ module uaru_cmd_parser_sva
 endmodule
 
 bind uaru_cmd_parser uaru_cmd_parser_sva u_cmd_parser_sva (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .s_cmd_axis_tready     (s_cmd_axis_tready),
-    .parser_seq_valid      (parser_seq_valid),
-    .seq_parser_ready      (seq_parser_ready),
-    .parser_seq_cmd        (parser_seq_cmd),
-    .parser_seq_bad        (parser_seq_bad)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_cmd_axis_tready(s_cmd_axis_tready),
+    .parser_seq_valid (parser_seq_valid),
+    .seq_parser_ready (seq_parser_ready),
+    .parser_seq_cmd   (parser_seq_cmd),
+    .parser_seq_bad   (parser_seq_bad)
 );

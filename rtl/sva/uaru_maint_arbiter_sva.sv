@@ -40,8 +40,9 @@ module uaru_maint_arbiter_sva
       if (head_performed) begin
         performed_any <= 1'b1;
         last_seq      <= done_seq;
-      end else if (performed_any && (fabric_ram_head.min_seq != last_seq) &&
-                   seq_ge(fabric_ram_head.min_seq, last_seq)) begin
+      end else if (performed_any && (fabric_ram_head.min_seq != last_seq) && seq_ge(
+              fabric_ram_head.min_seq, last_seq
+          )) begin
         performed_any <= 1'b0;
       end
       posted_total    <= posted_total + 32'(post_valid);
