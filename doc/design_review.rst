@@ -269,7 +269,7 @@ Findings
        2,500 ps before placement. Its worst path has +522.3 ps and every memory's macro inputs
        +1,247.2 ps or more (Synthesis and timing, section Whole block at full size). The first run
        after the change, on a commit that was not recorded, showed the perform registers at
-       +1,436.8 ps (section Current RTL of the same note).
+       +1,436.8 ps (section Perform decision a stage ahead of the same note).
    * - DR-21
      - Found while building the scrubber. A scrub access waiting in the queue counted as pending
        maintenance, so the intake inserted phase-7 bubbles for it and took key slots.

@@ -461,8 +461,9 @@ SDC, whose 100 ps of port latency those figures include). None of these paths re
 
 Two groups still pass 9 cells, most of them fanout buffers. ``s_cmd_axis_tvalid`` enabled about 636
 command flops of the parser. The parser now loads its beat slot in every cycle in which the port is
-ready, whatever ``tvalid`` is, so ``tvalid`` reaches only its few control flops (commit 459c29a, not
-yet in a synthesized netlist). ``m_result_axis_tready`` still passes the pop, the load choice, fanout
+ready, whatever ``tvalid`` is, so ``tvalid`` reaches only its few control flops. In the whole-block
+run of commit ffb0c03 the command group's worst input path is +1,777.0 ps through 4 cells.
+``m_result_axis_tready`` still passes the pop, the load choice, fanout
 buffers and the enable multiplexers of the result FIFO's head registers. A skid register on the
 result port would confine it to one register. That is not done, and the path is listed in the
 README.
@@ -547,8 +548,8 @@ minutes at the flow's memory check: the MEM_READ mask case of ``uaru_table_write
 64 words of 523 bits. The table writer now builds the masks from widths. The second run, on the
 registered-pin RTL with the table writer fixed, is the whole-block run above.
 
-Current RTL
-~~~~~~~~~~~
+Perform decision a stage ahead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` was run on the RTL with the perform decision one stage ahead, the registered head
 copies, the two-step error log pick and the pipelined allocator pick. It took 1 h 30 min of wall
@@ -919,7 +920,7 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 0
      - 0
      - 12 min, 1.6 GB
-     - Passed on the current RTL, pins on M4 to M7
+     - Passed on the RTL of commit 2b4dd4a, which is that of the release, pins on M4 to M7
    * - ``uaru_scrub``
      - fa747e7
      - 3,658
@@ -1213,6 +1214,29 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 2,911
      - 33 min, 9.5 GB
      - Passed at the first attempt, with ``NUM_CORES=3`` beside one other layout
+   * - ``uaru_route_walk``
+     - ffb0c03
+     - 14,846
+     - none
+     - 6,071.8 um2, 34.1 %
+     - +534.7 ps, +1,360.3 ps
+     - +41.4 ps, +25.8 ps
+     - 0
+     - 5
+     - 38 min, 6.0 GB
+     - Passed at the first attempt, with ``NUM_CORES=3`` beside one other layout
+   * - ``uaru_ecc_ram.trie_root``
+     - ffb0c03
+     - 8,912
+     - 2 fakeram7_256x256
+     - 22,148.6 um2, 30.5 %
+     - +948.7 ps, +1,487.2 ps
+     - +44.8 ps, +5.2 ps
+     - 0
+     - 30
+     - 41 min, 6.7 GB
+     - Passed at the third attempt, ``NUM_CORES=3`` beside one other layout. The first was stopped and
+       the second cut off with the machine
 
 The first attempt of ``uaru_acl_cmd`` met hold with the estimated parasitics after global routing,
 so no buffer was inserted, and missed it by 0.2 ps at WC with the extracted ones. The flow now
@@ -1639,7 +1663,7 @@ buffered (6.2 ns on a single AO21 cell), through the row select to the ``ce_in``
 level-4 bank's macro tiles. The logic before that net takes 0.86 ns. The fix is in the RTL: decide a
 memory's perform one cycle early from the slot one stage ahead, register it, and drive the macro
 enables from that register, so that the sequence compare no longer feeds the macro pins in the same
-cycle. That change has since been made (see Current RTL).
+cycle. That change has since been made (see Perform decision a stage ahead).
 
 In the small ``uaru_top`` all 128 failing endpoints are the ``partial_s2`` flops of the flow hash
 (``uaru_crc32``), with a total negative slack of -156.6 ns. Every other path has positive slack before
@@ -1766,8 +1790,8 @@ reaches the ECMP member address, the host table's bucket registers and the long-
 entry register. That is 13,630 more reset flops at the small build and 13,665 at the full size,
 counted from the RTL widths. Each DFFASRHQNx1 is 0.087 um2 larger than a DFFHQNx1, about 1,190 um2
 at the small build before synthesis drops unread bits. The flops of the first stages still hold X
-while init runs, because only the first slot after init loads them. No netlist of this RTL has been
-through ``make gate`` yet. The test also runs on the RTL from eight random initial states in
+while init runs, because only the first slot after init loads them. The small netlists of commits
+c1a57dd and b162fbf, which have these resets, pass ``make gate`` (see Gate-level test). The test also runs on the RTL from eight random initial states in
 Verilator (``test_top_random_init``), where the same commands and keys pass.
 
 RTL changes made
@@ -1790,8 +1814,8 @@ RTL changes made
 Not run
 ~~~~~~~
 
-- A layout of ``uaru_top`` as a whole, because the small build has 240,000 cells and the machine has
-  24 GB. The units were laid out instead, and the glue in ``uaru_top`` was not.
+- A layout of ``uaru_top`` as a whole, because the small build has about 711,000 cells (the netlist
+  of commit b162fbf) and the machine has 24 GB. The units were laid out instead, and the glue in ``uaru_top`` was not.
 - The layouts listed as not run under "Layouts with the current SDC".
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
