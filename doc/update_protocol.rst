@@ -247,16 +247,23 @@ posted at once, is performed by a bubble ahead of B. A key between the two
 bubbles is behind the table write but ahead of the insert it depends on, so
 its result belongs to no table state.
 
-Tests that follow from these rules, for the top-level test plan:
+Tests that follow from these rules, for the top-level test plan, are the cases of
+``test_spec_protocol`` in ``dv/top/test_top_spec_protocol.py`` on the small build:
 
 - A route delete followed at once by a next-hop write to the next hop of the
   deleted route, under full traffic and with no other command queued, with
-  the commit-point check (rule 3, the backward ``min_seq`` counterexample).
+  the commit-point check (rule 3, the backward ``min_seq`` counterexample):
+  ``test_spec_protocol[delete_then_nh_write]``. An insert followed at once
+  by a next-hop write is ``test_review[dr02_add_then_nh_write]``.
 - An insert that aborts on its second allocation while the reclaim queue holds
   due blocks of the same bank, then an insert that needs the aborted block
-  (rule 8).
+  (rule 8): ``test_spec_protocol[aborted_insert_reclaim]``. An insert that
+  runs out of memory retries once the reclaim queue has emptied, so at an
+  OUT_OF_MEMORY abort the queue is empty. The test therefore reaches the
+  abort on the second allocation a few clocks after a delete's block came
+  back to the same allocator, and not with a due block still waiting.
 - More than 2**16 bubbles with no command, then a delete whose block must come
-  back (rule 6).
+  back (rule 6): ``test_spec_protocol[bubble_wrap_delete]``.
 
 Host table moves
 ----------------

@@ -571,6 +571,35 @@ Tests
        of counters must count exactly the results between their points. Keys stopped at the numbers
        2^32 - 1, 0 and 1 must give exactly those commit points to the commands sent after 2 L quiet
        cycles, and 0 to a refused one
+   * - ``test_top_spec_protocol::test_spec_protocol[...]``
+     - small
+     - The tests that the update protocol note draws from its rules. ``delete_then_nh_write``
+       deletes routes whose delete commits at the root (a /4, and a /20 and an IPv6 /40 that
+       empty their path), at level 2 and at level 4, each followed by NH_WRITE of the deleted
+       route's own next hop with no other command queued. The write is queued with the delete,
+       sent 0 to 8 clocks after its last beat, or sent near the delete's measured service time,
+       in 48 rounds under keys in every clock and under bursts of 4 to 40 keys with gaps of 1 to
+       24 clocks. Every key must match the model at both commit points, the write's commit point
+       must never fall below the delete's, and at least a quarter of the writes must commit at the
+       delete's own commit point. ``bubble_wrap_delete`` lets more than 2\ :sup:`16` bubbles pass
+       with no command four times (65,537 clocks with no key, sparse key bursts, the scrubber at
+       ``SCRUB_INTERVAL`` 0, and over 2\ :sup:`17` clocks with no key), counted by the testbench as
+       clocks without an accepted key, since BUBBLES counts only key slots taken and must not move.
+       After each span an IPv4 /20 and /26 and an IPv6 /60 are deleted under keys in every clock,
+       and every ALLOC_FREE read at least 128 clocks after a completion's ``tvalid`` must equal
+       its value before that route was added, with BUBBLES still. The routes are added again and
+       must take the same words. Then 64 deletes and adds of the /60 under keys in every clock,
+       about one per 50 bubbles, span 3,200 bubbles around a multiple of 2\ :sup:`16` counted from
+       the release of reset, which also covers a count that includes the clocks of init.
+       ``aborted_insert_reclaim`` exhausts level 2 and the route results (ALLOC_FREE 0 for both),
+       and in 8 rounds deletes a root prefix whose two-word result block returns through the
+       reclaim queue and leaves one free word, followed at once or after 0 to 120 clocks by an
+       insert that needs a result word and a level 2 word. That insert must complete
+       OUT_OF_MEMORY with the word back, and the next insert, which needs only that word, must
+       complete OK. ALLOC_FREE of the route results is read on the pins throughout, and at least
+       one round must show the word taken and given back by the aborted insert (8 of 8 in our
+       run). The queue is empty at that abort, as the update protocol note explains under its
+       rule 8 test
    * - ``test_top_scrub_rules::test_scrub_rules[...]``
      - small
      - Scrubber rules at the top. A single-bit error in one word of every memory and double-bit
