@@ -245,6 +245,7 @@ async def bubble_wrap_delete(dut):
     routes = wrap_routes(vrf)
     await loader.routes([Route(vrf, FAMILY_IPV4, 0, 0, KIND_NEXT_HOP, 1), Route(vrf, FAMILY_IPV6, 0, 0, KIND_NEXT_HOP, 2)])
     maker = AimedKeys(rng, [region(route) for route in routes], vrfs=[vrf])
+
     # ALLOC_FREE before each add, in the order the deletes will restore it
     levels = [await settled_alloc_free(env)]
     for route in routes:
@@ -289,7 +290,7 @@ async def bubble_wrap_delete(dut):
 
     # The start of the sequence is not visible at the ports. Counting every slot without a key
     # since the release of reset, or also the slots of init, puts the wrap at most 2,112
-    # bubbles apart, so the deletes below cover both, about one per 100 bubbles.
+    # bubbles apart, so the deletes below cover both, about one per 50 bubbles.
     last = len(routes) - 1
     counted = bubbles_since_reset(env)
     start = (-counted - 2_600) % SEQUENCE_RANGE
@@ -458,5 +459,6 @@ async def aborted_insert_reclaim(dut):
 
     env.log.info("%d of %d aborted inserts took and returned the result word", seen_dip, len(donors))
     assert seen_dip, "no aborted insert was seen to take the result word and give it back"
-    assert await settled_alloc_free(env) == [0] * 1 + free[1:RESULTS] + [0], "ALLOC_FREE moved over the rounds"
+    settled = await settled_alloc_free(env)
+    assert settled == free, f"ALLOC_FREE {settled} after the rounds, {free} before them"
     await finish(env)
