@@ -261,7 +261,11 @@ Tests that follow from these rules, for the top-level test plan, are the cases o
   runs out of memory retries once the reclaim queue has emptied, so at an
   OUT_OF_MEMORY abort the queue is empty. The test therefore reaches the
   abort on the second allocation a few clocks after a delete's block came
-  back to the same allocator, and not with a due block still waiting.
+  back to the same allocator, and not with a due block still waiting. An
+  insert that aborts with ECC_ERROR does not wait, and
+  ``test_spec_protocol[ecc_abort_reclaim]`` has the delete's block come back
+  through the reclaim queue while such an insert holds a block of the same
+  allocator.
 - More than 2**16 bubbles with no command, then a delete whose block must come
   back (rule 6): ``test_spec_protocol[bubble_wrap_delete]``.
 

@@ -599,7 +599,15 @@ Tests
        complete OK. ALLOC_FREE of the route results is read on the pins throughout, and at least
        one round must show the word taken and given back by the aborted insert (8 of 8 in our
        run). The queue is empty at that abort, as the update protocol note explains under its
-       rule 8 test
+       rule 8 test. ``ecc_abort_reclaim`` plants an uncorrectable word in a level 2 node and, in
+       18 rounds, deletes one of five root prefixes of another VRF, followed at once or 0 to 12
+       clocks later by an IPv4 /12, /18 or /24 insert whose new path sits beside that node,
+       with no keys, key bursts or keys in every clock. The insert must complete ECC_ERROR, the
+       result memory's ALLOC_FREE read on the pins must end one word above its value before the
+       delete, and the settled ALLOC_FREE must be unchanged once the prefix is added back. In at
+       least one round the delete's block must come back while the insert still holds its word
+       (18 of 18 in our run). Keys through the planted node must get LOOKUP_ERROR, and after the
+       repair the three inserts must complete OK
    * - ``test_top_scrub_rules::test_scrub_rules[...]``
      - small
      - Scrubber rules at the top. A single-bit error in one word of every memory and double-bit

@@ -3,8 +3,19 @@ import cocotb
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv
 from pin_access import EdgeLog, PinCsr
-from review_support import ALLOCATORS, AimedKeys, Traffic, alloc_free, check_counters, ipv4
-from uaru_model import nh_write, route_del, sync
+from review_support import (
+    ALLOCATORS,
+    AimedKeys,
+    Traffic,
+    alloc_free,
+    check_counters,
+    find_trie_node,
+    flip_bits,
+    ipv4,
+    use_planted_model,
+    write_word,
+)
+from uaru_model import nh_write, route_add, route_del, sync
 from uaru_model.consts import (
     CSR_ALLOC_FREE_BASE,
     CSR_BUBBLES,
@@ -14,6 +25,7 @@ from uaru_model.consts import (
     FAMILY_IPV4,
     FAMILY_IPV6,
     KIND_NEXT_HOP,
+    ST_ECC_ERROR,
     ST_OK,
     ST_OUT_OF_MEMORY,
 )
@@ -461,4 +473,102 @@ async def aborted_insert_reclaim(dut):
     assert seen_dip, "no aborted insert was seen to take the result word and give it back"
     settled = await settled_alloc_free(env)
     assert settled == free, f"ALLOC_FREE {settled} after the rounds, {free} before them"
+    await finish(env)
+
+
+@cocotb.test()
+async def ecc_abort_reclaim(dut):
+    """Rules 6 and 8 where the reclaim queue does hold a due block. An insert that aborts
+    with ECC_ERROR after taking its blocks does not wait for the reclaim queue. It builds three
+    nodes below the root, so it takes its blocks early and reads the root's child block last,
+    where a level 2 node holds an uncorrectable word. It is queued right behind a delete at
+    the root whose old two-word result block is in its grace period, and both must come back.
+    The insert builds one, two or three nodes (a /12, /18 or /24), which moves its abort
+    across the release of the delete's block.
+    ALLOC_FREE of the route results is read on the pins throughout: the delete takes a word
+    (B - 1), the insert takes one (B - 2), and the delete's block returning while the insert
+    still holds its word reads B. The insert succeeds once the word is repaired, and the
+    settled ALLOC_FREE must match after every round."""
+    env = UaruEnv(dut, size="small", seed=3104, allow_ecc_error=True)
+    await env.start()
+    model = use_planted_model(env)
+    loader = TableLoader(env)
+    await loader.next_hops({index: random_next_hop(env.rng) for index in range(1, NEXT_HOPS + 1)})
+    pins = PinCsr(dut, env, EdgeLog(dut, env))
+    rng = env.rng
+
+    # Insert of a new path beside a level 2 node that holds an uncorrectable word
+    vrf = 5
+    node_prefix, inserted = ipv4(8, 0, 0, 0), ipv4(20, 5, 5, 0)
+    await loader.routes(
+        [
+            Route(vrf, FAMILY_IPV4, 0, 0, KIND_NEXT_HOP, 8),
+            Route(vrf, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), KIND_NEXT_HOP, 9),
+            Route(vrf, FAMILY_IPV4, 24, ipv4(10, 1, 1, 0), KIND_NEXT_HOP, 11),
+        ]
+    )
+    node = await find_trie_node(env, vrf, FAMILY_IPV4, node_prefix, 2)
+    model.watch_node(node.mem, node.addr, vrf, FAMILY_IPV4, node_prefix, 6)
+
+    # Donor root of five /6 routes, a two-word result block
+    donor_vrf = 7
+    donors = [Route(donor_vrf, FAMILY_IPV4, 6, value << 26, KIND_NEXT_HOP, 20 + value) for value in range(5)]
+    await loader.routes(donors)
+    regions = [(vrf, FAMILY_IPV4, node_prefix, 6), (vrf, FAMILY_IPV4, inserted, 24)] + [region(route) for route in donors]
+    maker = AimedKeys(rng, regions, vrfs=[vrf, donor_vrf])
+
+    planted = await write_word(env, node.mem, node.addr, flip_bits(node.data, (130, 200)), check=node.check, encode=False, tag=0x700)
+    assert planted.status == ST_OK
+    before = await settled_alloc_free(env)
+    interleaved = 0
+    for number in range(18):
+        length = (24, 18, 12)[number % 3]
+        traffic = None
+        if number // 3 % 3 == 1:
+            traffic = Bursts(env, maker, 4, 40, 1, 24).start()
+        elif number // 3 % 3 == 2:
+            traffic = Traffic(env, maker, depth=64).start()
+        victim = donors[rng.randrange(len(donors))]
+        gap = None if number % 2 == 0 else rng.randint(0, 12)
+
+        watch = AllocatorWatch(env, pins, RESULTS).start()
+        await env.clocks(24)
+        base = watch.samples[-1][1]
+        delete = env.send_command(route_del(victim.vrf, victim.family, victim.length, victim.prefix, tag=0x710 + 4 * number))
+        if gap is not None:
+            await env.wait_until(lambda: delete.last_beat_cycle is not None, 5_000, "last beat of the delete")
+            await env.clocks(gap)
+        insert = env.send_command(route_add(vrf, FAMILY_IPV4, length, inserted, index=13, tag=0x711 + 4 * number))
+        await env.wait_event(insert.done, 20_000, "completion of the insert")
+        await env.clocks(RECLAIM_LIMIT + 8)
+        await watch.stop()
+        if traffic is not None:
+            await traffic.stop()
+
+        assert delete.completion.status == ST_OK, f"{delete.command} completed {delete.completion.status_name}"
+        assert insert.completion.status == ST_ECC_ERROR, f"{insert.command} completed {insert.completion.status_name}"
+        values = []
+        for _, value in watch.samples:
+            if not values or values[-1] != value - base:
+                values.append(value - base)
+        met = any(values[n : n + 2] == [-2, 0] for n in range(len(values)))
+        interleaved += met
+        env.log.info(
+            "round %d, /%d, gap %s: ALLOC_FREE[%d] - %d steps %s, delete's block back while the insert held its word %s",
+            number, length, gap, RESULTS, base, values, met,
+        )
+        assert values[-1] == 1, f"ALLOC_FREE[{RESULTS}] {base + values[-1]} after the round, {base + 1} expected"
+
+        (added,) = await env.run_commands([victim.add(tag=0x712 + 4 * number)])
+        assert added.completion.status == ST_OK, f"{added.command} completed {added.completion.status_name}"
+        settled = await settled_alloc_free(env)
+        assert settled == before, f"ALLOC_FREE {settled} after round {number}, {before} before it"
+
+    repaired = await write_word(env, node.mem, node.addr, node.data, encode=True, tag=0x7F0)
+    assert repaired.status == ST_OK
+    for length in (24, 18, 12):
+        (record,) = await env.run_commands([route_add(vrf, FAMILY_IPV4, length, inserted, index=13, tag=0x7F1 + length)])
+        assert record.completion.status == ST_OK, f"insert after the repair completed {record.completion.status_name}"
+    env.log.info("%d of 18 rounds returned the delete's block while the aborted insert held its word", interleaved)
+    assert interleaved, "the delete's block never came back while the aborted insert held its word"
     await finish(env)

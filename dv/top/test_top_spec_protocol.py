@@ -6,6 +6,7 @@ PROTOCOL_CASES = [
     "delete_then_nh_write",
     "bubble_wrap_delete",
     "aborted_insert_reclaim",
+    "ecc_abort_reclaim",
 ]
 
 
