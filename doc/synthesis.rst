@@ -1237,6 +1237,17 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 41 min, 6.7 GB
      - Passed at the third attempt, ``NUM_CORES=3`` beside one other layout. The first was stopped and
        the second cut off with the machine
+   * - ``uaru_counter_bank.rule``
+     - ffb0c03
+     - 21,913
+     - 6 fakeregfile_128x64
+     - 16,185.9 um2, 31.0 %
+     - +772.5 ps, +1,382.5 ps
+     - +41.9 ps, +9.9 ps
+     - 0
+     - 257
+     - 61 min, 10.1 GB
+     - Passed at the first attempt, ``NUM_CORES=3`` beside two other layouts
 
 The first attempt of ``uaru_acl_cmd`` met hold with the estimated parasitics after global routing,
 so no buffer was inserted, and missed it by 0.2 ps at WC with the extracted ones. The flow now
