@@ -672,6 +672,36 @@ Tests
        groups of 4,096 slots must find every refused rewrite left the group as it was, and keys
        through the first must reach at least 48 of its 64 next hops. The last next hop, member
        slot, next-hop counter, rule counter, ACL node, rule row and route result word must be taken
+   * - ``test_top_stress::test_top_stress[mixed]``
+     - small
+     - Everything at once, in one run of 1,600 generated steps from one seed. Keys of both
+       families arrive at full rate and in bursts, under random result backpressure and holds of
+       up to 900 clocks. Commands of every kind run in random order with 1 to 12 outstanding and
+       random completion holds: adds, deletes and modifies of /0, trie, host /32 and /128 and
+       long-prefix /65 to /127 routes (20 host routes crowded into two bucket pairs, and a stream
+       that ends with all of them and 17 long-prefix adds, so both tables complete TABLE_FULL on
+       every seed), NH_WRITE, ECMP_GROUP,
+       ECMP_MEMBER, MEM_WRITE, MEM_READ, SYNC, COUNTER_READ with and without clear, ACL tables
+       rebuilt into their inactive version and switched, and 18 kinds of refused command.
+       Meanwhile PROFILE, MOVE_LIMIT, BUCKET_BUDGET and the scrub registers are written, KEYS,
+       RESULTS, COMMANDS and COMPLETIONS are read against the ports, IRQ_STATUS is read and
+       cleared, and the error log is popped, while MEM_INJECT plants single-bit errors in next-hop,
+       group, member, host slot, long-prefix, trie root, node and result, ACL root, node and lane
+       and counter words in use with the scrubber on. Every result and completion must match the
+       model by commit point. Every log entry must name a planted word with the syndrome of its bit,
+       ECC_UNCORRECTABLE must stay 0, and IRQ_STATUS bits 0 and 3 must follow ECC_CORRECTED and the
+       BAD_COMMAND completions. Reads with clear of every next-hop and rule counter must give the
+       model's packets and bytes. Two scrub passes with nothing else running must log each
+       remaining error once, after which every planted word must read back clean. A stream that
+       completes no command for 40,000 clocks fails. Every planted word must also have been logged
+       at least once, but this is checked only when the corrected log never overflowed, which no
+       run so far achieved, so it is logged and waived. ``UARU_STRESS_SEED`` and
+       ``UARU_STRESS_STEPS`` run other seeds and lengths
+   * - ``test_top_stress::test_top_stress[counter_read_hang]`` and ``[inject_beside_repair]``
+     - small
+     - The same run on seeds 9101 and 17, strict expected failures listed in the known issues of
+       the README. On the first a COUNTER_READ never completes, and on the second a long-prefix
+       repair posts a write between the read and the write of a MEM_INJECT
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
@@ -935,10 +965,12 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 330 of the 332 tests that
-pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 195 top-level
+worker per core by default (``make test JOBS=3`` for fewer). It runs 333 of the 335 tests that
+pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 198 top-level
 tests, five of which check the review helpers without a build. That is every test except the one
-marked ``long`` and the netlist test in ``dv/gate``. No test is marked as an expected failure.
+marked ``long`` and the netlist test in ``dv/gate``. Two tests are marked as strict expected
+failures, ``test_top_stress[counter_read_hang]`` and ``test_top_stress[inject_beside_repair]``,
+because they show RTL faults (see the known issues of the README).
 The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
 table fill at full size, which simulates several million clocks and runs outside CI with
 ``make hostfill``. The netlist test needs a synthesized netlist and runs from ``make gate``. One

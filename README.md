@@ -181,6 +181,25 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   with 152 s of CPU time in 3 min 26 s.
 - Every increment of a poisoned counter logs an uncorrectable error; the log's repeat merge absorbs
   them.
+- `test_top_stress[inject_beside_repair]` is a strict expected failure. A single-bit error planted
+  by MEM_INJECT in a long-prefix compare entry is met by IPv6 keys, and the repair that starts then
+  posts its write between the read and the write of a following MEM_INJECT of another word, which
+  the interface specification rules out (MEM_INJECT) and the checker assertion
+  `a_inject_no_write_between` stops the simulation on. The mixed stress run shows it on seed 17
+  (about cycle 36,300, during a MEM_INJECT of ACL level 2 word 9 just after one of compare entry
+  14), and a directed case outside the suite (four IPv6 /80 routes, keys at full rate, one inject
+  of a compare entry and then four of next-hop words, scrubber off) stops in its first round. We
+  have not run the case in which the inject and the repair reach the same entry, where the flipped
+  old codeword would overwrite the repaired one.
+- `test_top_stress[counter_read_hang]` is a strict expected failure. On seed 9101 of the mixed
+  stress run a COUNTER_READ of rule counter 104, held behind two route commands and started at
+  about cycle 30,930 under random result backpressure with the key port held at L + 1, never
+  completes: `STATUS.CMD_BUSY` stays set, no completion is presented, and the block goes on forcing
+  one bubble in eight for 200,000 cycles. The interface specification bounds it at 3,000 clocks
+  (Update time). The run passes that point when the single-bit injects of long-prefix entry 2
+  (golden copy and compare array) or of compare entry 7 are left out, or when the scrubber stays
+  off, so the hang needs long-prefix repairs; directed cases with the same three injects and a
+  COUNTER_READ did not hang.
 - Some rules of the interface specification have no top-level test: the wrap of key numbers at
   2^32, keys through ACL words stored with reserved bits set, TABLE_FULL after an IPv6 fill of the
   full-size tables, and an ACL near 16K rules at full size (the small build holds 1,792 rules plus
