@@ -697,11 +697,14 @@ Tests
        at least once, but this is checked only when the corrected log never overflowed, which no
        run so far achieved, so it is logged and waived. ``UARU_STRESS_SEED`` and
        ``UARU_STRESS_STEPS`` run other seeds and lengths
-   * - ``test_top_stress::test_top_stress[counter_read_hang]`` and ``[inject_beside_repair]``
+   * - ``test_top_stress::test_top_stress[counter_read_hang]``, ``[inject_beside_repair]`` and
+       ``[host_insert_hang]``
      - small
-     - The same run on seeds 9101 and 17, strict expected failures listed in the known issues of
-       the README. On the first a COUNTER_READ never completes, and on the second a long-prefix
-       repair posts a write between the read and the write of a MEM_INJECT
+     - The same run on seeds 9101 and 17, and on seed 102 with 3,000 steps and no errors planted
+       in the long-prefix compare array, strict expected failures listed in the known issues of
+       the README. On the first a COUNTER_READ never completes, on the second a long-prefix
+       repair posts a write between the read and the write of a MEM_INJECT, and on the third a
+       host ROUTE_ADD never completes
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
@@ -965,12 +968,12 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 333 of the 335 tests that
-pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 198 top-level
+worker per core by default (``make test JOBS=3`` for fewer). It runs 334 of the 336 tests that
+pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 199 top-level
 tests, five of which check the review helpers without a build. That is every test except the one
-marked ``long`` and the netlist test in ``dv/gate``. Two tests are marked as strict expected
-failures, ``test_top_stress[counter_read_hang]`` and ``test_top_stress[inject_beside_repair]``,
-because they show RTL faults (see the known issues of the README).
+marked ``long`` and the netlist test in ``dv/gate``. Three tests are marked as strict expected
+failures because they show RTL faults: ``test_top_stress[counter_read_hang]``,
+``[inject_beside_repair]`` and ``[host_insert_hang]`` (see the known issues of the README).
 The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
 table fill at full size, which simulates several million clocks and runs outside CI with
 ``make hostfill``. The netlist test needs a synthesized netlist and runs from ``make gate``. One

@@ -113,6 +113,8 @@ SEED = 1
 STEPS = 1600
 HANG_SEED = 9101
 REPAIR_SEED = 17
+INSERT_SEED = 102
+INSERT_STEPS = 3000
 STALL_LIMIT = 40_000  # cycles, above the longest service time of any command
 
 VRFS = [0, 3, 17, 200]
@@ -170,10 +172,11 @@ class Planted:
 
 
 class Stress:
-    def __init__(self, env, seed, steps):
+    def __init__(self, env, seed, steps, array_injects=True):
         self.env = env
         self.seed = seed
         self.steps = steps
+        self.array_injects = array_injects
         self.rng = random.Random(seed)
         self.key_rng = random.Random(seed * 8 + 1)
         self.port_rng = random.Random(seed * 8 + 2)
@@ -577,8 +580,10 @@ class Stress:
                 self.plant(MEM_HOST_SLOT0 + 4 * way + rng.randrange(4), bucket)
         elif draw == 3:
             used = sorted(model.head.lp_used)
-            if used:
+            if used and self.array_injects:
                 self.plant(rng.choice(LONG_PREFIX_MEMS), rng.choice(used))
+            elif used:
+                self.plant(MEM_LP_GOLDEN, rng.choice(used))
         elif draw == 4:
             live = self.live_routes("trie")
             if live:
@@ -864,7 +869,7 @@ class Stress:
         return dict(corrected=corrected, shown=shown, missed=missed)
 
 
-async def stress(dut, seed, steps):
+async def stress(dut, seed, steps, array_injects=True):
     env = UaruEnv(
         dut,
         size="small",
@@ -878,7 +883,7 @@ async def stress(dut, seed, steps):
     await env.start()
     assert env.latency == LATENCY, f"CONFIG.LATENCY {env.latency}"
     env.sb.keep_records = False
-    run = Stress(env, seed, steps)
+    run = Stress(env, seed, steps, array_injects)
     await run.load()
     env.log.info("stress: seed %d, %d steps, %d routes loaded", seed, steps, len(run.plan.routes))
 
@@ -955,3 +960,10 @@ async def stress_counter_read_hang(dut):
 async def stress_inject_beside_repair(dut):
     """The seed on which a long-prefix repair writes between a MEM_INJECT's read and write."""
     await stress(dut, REPAIR_SEED, STEPS)
+
+
+@cocotb.test()
+async def stress_host_insert_hang(dut):
+    """The seed on which a host ROUTE_ADD never completes. Errors in the long-prefix compare
+    array are left out, so the repair fault above cannot stop the run first."""
+    await stress(dut, INSERT_SEED, INSERT_STEPS, array_injects=False)

@@ -22,6 +22,15 @@ CASES = [
             "MEM_INJECT, which the interface specification rules out and a_inject_no_write_between asserts",
         ),
     ),
+    pytest.param(
+        "stress_host_insert_hang",
+        id="host_insert_hang",
+        marks=pytest.mark.xfail(
+            strict=True,
+            reason="on seed 102 without compare-array injects a host ROUTE_ADD never completes, far past "
+            "its service-time bound, while STATUS.CMD_BUSY stays set and bubbles go on",
+        ),
+    ),
 ]
 
 

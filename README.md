@@ -200,6 +200,14 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   (golden copy and compare array) or of compare entry 7 are left out, or when the scrubber stays
   off, so the hang needs long-prefix repairs; directed cases with the same three injects and a
   COUNTER_READ did not hang.
+- `test_top_stress[host_insert_hang]` is a strict expected failure. On seed 102 of the stress run,
+  with 3,000 steps and no errors planted in the long-prefix compare array, a ROUTE_ADD of an IPv6
+  /128 host route in VRF 0 (buckets 20 and 11), started at about cycle 350,100 with MOVE_LIMIT 4
+  and BUCKET_BUDGET 96, never completes: `STATUS.CMD_BUSY` stays set, no completion is presented,
+  and the block goes on forcing one bubble in eight for 40,000 cycles. The interface
+  specification bounds it at 64 x 96 + 48 x 4 + 400 = 6,736 clocks (Update time). A replay of the
+  run's host route commands and MOVE_LIMIT and BUCKET_BUDGET writes alone, with and without keys,
+  completed that insert, so the hang also depends on the rest of the traffic.
 - Some rules of the interface specification have no top-level test: the wrap of key numbers at
   2^32, keys through ACL words stored with reserved bits set, TABLE_FULL after an IPv6 fill of the
   full-size tables, and an ACL near 16K rules at full size (the small build holds 1,792 rules plus
