@@ -207,7 +207,8 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   and the block goes on forcing one bubble in eight for 40,000 cycles. The interface
   specification bounds it at 64 x 96 + 48 x 4 + 400 = 6,736 clocks (Update time). A replay of the
   run's host route commands and MOVE_LIMIT and BUCKET_BUDGET writes alone, with and without keys,
-  completed that insert, so the hang also depends on the rest of the traffic.
+  completed that insert. With the scrubber kept off until the last phase, the same seed runs to the
+  end and passes, so both hangs need the scrubber on.
 - Some rules of the interface specification have no top-level test: the wrap of key numbers at
   2^32, keys through ACL words stored with reserved bits set, TABLE_FULL after an IPv6 fill of the
   full-size tables, and an ACL near 16K rules at full size (the small build holds 1,792 rules plus
