@@ -759,6 +759,24 @@ also assert that their own case was reached (for example, that keys crossed the 
 that the result port stalled, or that a key matched each prefix length), so a case that is silently
 missed fails the test.
 
+The four cases of ``test_top_stress`` take about 260 s of simulation together (87 s for
+``[mixed]``, 139 s for ``[host_insert_hang]``), more than the three minutes we aim at for one test
+file, because the host insert hang shows only after about 350,000 cycles. We also ran the stress
+test outside the suite, two runs at a time, with ``UARU_STRESS_SEED`` and ``UARU_STRESS_STEPS``:
+
+- Seeds 17 to 48 with 1,600 steps: 29 passed, seeds 17 and 36 stopped on
+  ``a_inject_no_write_between``, and on seed 28 a COUNTER_READ never completed.
+- Seed 200 with 6,000 steps: a long-prefix ROUTE_DEL never completed, at about cycle 404,500.
+- Seeds 101 to 115 with 3,000 steps and no compare-array errors (a copy of the test with the
+  option of ``[host_insert_hang]`` set): 9 passed, and on the other 6 a host ROUTE_ADD, a
+  long-prefix ROUTE_DEL, a trie ROUTE_ADD or a MEM_INJECT never completed.
+
+Every failure was one of the three faults of the known issues. No run found a wrong result,
+completion, counter value, log entry or register value. In every run the corrected error log
+overflowed at least once, because keys meet several planted words in one cycle, so the check that
+every planted word was logged was waived in all of them and the words without an entry were only
+listed.
+
 Unit and model tests
 --------------------
 

@@ -209,7 +209,9 @@ class Stress:
         ways0 = set(rng.sample(range(buckets), 2))
         ways1 = set(rng.sample(range(buckets), 2))
         addresses = colliding_host_addresses(rng, COLLIDING_VRF, buckets, ways0, ways1, 20)
-        self.colliding = [Route(COLLIDING_VRF, FAMILY_IPV4, 32, address, KIND_NEXT_HOP, rng.randint(1, NEXT_HOPS)) for address in addresses]
+        self.colliding = [
+            Route(COLLIDING_VRF, FAMILY_IPV4, 32, address, KIND_NEXT_HOP, rng.randint(1, NEXT_HOPS)) for address in addresses
+        ]
 
         # ACL tables 1 (IPv4) and 2 (IPv6) in version 0
         self.space = AclSpace("small")
@@ -233,7 +235,8 @@ class Stress:
         assert await env.csr_write(CSR_SCRUB_TIMER, rng.choice([0, 0, 16, 40])) == 0
         assert await env.csr_write(CSR_SCRUB_CONTROL, 1) == 0
 
-        self.route_keys = KeyMaker(self.key_rng, self.plan.routes + self.colliding, VRFS + [COLLIDING_VRF], classes=[0, 0, 1, 2, 3, 4])
+        routes = self.plan.routes + self.colliding
+        self.route_keys = KeyMaker(self.key_rng, routes, VRFS + [COLLIDING_VRF], classes=[0, 0, 1, 2, 3, 4])
         self.keys = MixedKeyMaker(
             self.key_rng,
             self.route_keys,
@@ -354,13 +357,15 @@ class Stress:
             vrf, family, length, top, _ = rng.choice(present)
             commands.append(Route(vrf, family, length, top << (ADDR_BITS[family] - length) if length else 0).add())
         commands += [route.add() for route in self.colliding]
-        commands += [long_prefix_route(rng, rng.choice(VRFS), NEXT_HOPS, GROUPS).add() for _ in range(SIZES["small"]["long_prefix"] + 1)]
+        for _ in range(SIZES["small"]["long_prefix"] + 1):
+            commands.append(long_prefix_route(rng, rng.choice(VRFS), NEXT_HOPS, GROUPS).add())
         for command in commands:
             await self.window(4)
             self.send(command)
 
     def live_routes(self, kind):
-        return [route for route in self.env.model.routes() if route_kind_of_length(route[1], route[2]) == kind or (kind == "trie" and route[2] == 0)]
+        kinds = (kind, "default") if kind == "trie" else (kind,)
+        return [route for route in self.env.model.routes() if route_kind_of_length(route[1], route[2]) in kinds]
 
     def aim(self, route):
         self.hot = (self.hot + [route])[-40:]
@@ -451,7 +456,8 @@ class Stress:
         if rng.random() < 0.5:
             self.send(counter_read(MEM_NH_COUNTER, rng.randint(0, NEXT_HOPS), clear=rng.random() < 0.4))
         else:
-            self.send(counter_read(MEM_RULE_COUNTER, rng.choice(sorted(self.rule_ids)) % RULE_COUNTERS, clear=rng.random() < 0.4))
+            index = rng.choice(sorted(self.rule_ids)) % RULE_COUNTERS
+            self.send(counter_read(MEM_RULE_COUNTER, index, clear=rng.random() < 0.4))
         self.counter_reads += 1
 
     async def cmd_mem_read(self):
@@ -738,10 +744,16 @@ class Stress:
         env = self.env
         corrected = await env.csr_read(CSR_ECC_CORRECTED)
         value, edge = await env.csr_read_edge(CSR_IRQ_STATUS)
-        bad = [record.completion_cycle for record in self.records if record.done.is_set() and record.completion.status == ST_BAD_COMMAND]
+        bad = [
+            record.completion_cycle
+            for record in self.records
+            if record.done.is_set() and record.completion.status == ST_BAD_COMMAND
+        ]
         assert not value & IRQ_UNCORRECTABLE, f"IRQ_STATUS {value:#x}: uncorrectable bit with single-bit errors only"
         if corrected > self.corrected_after_clear:
-            assert value & IRQ_CORRECTED, f"IRQ_STATUS {value:#x} after ECC_CORRECTED rose from {self.corrected_after_clear} to {corrected}"
+            assert value & IRQ_CORRECTED, (
+                f"IRQ_STATUS {value:#x} after ECC_CORRECTED rose from {self.corrected_after_clear} to {corrected}"
+            )
         if any(self.clear_done < cycle < edge for cycle in bad):
             assert value & IRQ_BAD_COMMAND, f"IRQ_STATUS {value:#x} after a BAD_COMMAND completion"
         if not any(self.clear_start - 1 <= cycle <= edge + 1 for cycle in bad):
@@ -795,7 +807,8 @@ class Stress:
 
         # Final counters, read with clear and then once more without
         reads = [counter_read(MEM_NH_COUNTER, index, clear=True) for index in range(NEXT_HOPS + 1)]
-        reads += [counter_read(MEM_RULE_COUNTER, index, clear=True) for index in sorted({rule % RULE_COUNTERS for rule in self.rule_ids})]
+        rule_counters = sorted({rule % RULE_COUNTERS for rule in self.rule_ids})
+        reads += [counter_read(MEM_RULE_COUNTER, index, clear=True) for index in rule_counters]
         reads += [counter_read(MEM_NH_COUNTER, 1), counter_read(MEM_RULE_COUNTER, min(self.rule_ids))]
         for command in reads:
             await self.window(4)
@@ -805,7 +818,9 @@ class Stress:
 
         # IPv6 keys compare every long-prefix entry, which starts the repair of a broken one
         rng = self.key_rng
-        env.send_keys(key_to(0xE000 + n, rng.choice(VRFS), FAMILY_IPV6, rng.getrandbits(128), rng, FINAL_CLASS) for n in range(300))
+        env.send_keys(
+            key_to(0xE000 + n, rng.choice(VRFS), FAMILY_IPV6, rng.getrandbits(128), rng, FINAL_CLASS) for n in range(300)
+        )
         await env.drain()
         await env.clocks(200)
         await self.pop_errors(40)
@@ -855,12 +870,14 @@ class Stress:
         assert corrected >= shown, f"ECC_CORRECTED {corrected}, the popped entries show {shown} errors"
         host_routes = await env.csr_read(CSR_HOST_ROUTES)
         long_routes = await env.csr_read(CSR_LONG_PREFIX_ROUTES)
-        assert host_routes == model.head.route_counts.get("host", 0), f"HOST_ROUTES {host_routes}, model {model.head.route_counts.get('host', 0)}"
+        held = model.head.route_counts.get("host", 0)
+        assert host_routes == held, f"HOST_ROUTES {host_routes}, the model holds {held} host routes"
         assert long_routes == len(model.head.lp_used), f"LONG_PREFIX_ROUTES {long_routes}, model {len(model.head.lp_used)}"
         irq_status = await env.csr_read(CSR_IRQ_STATUS)
         irq_enable = await env.csr_read(CSR_IRQ_ENABLE)
         await env.clocks(2)
-        assert int(env.dut.irq.value) == int(bool(irq_status & irq_enable)), f"irq {env.dut.irq.value} with IRQ_STATUS {irq_status:#x}"
+        irq = int(env.dut.irq.value)
+        assert irq == int(bool(irq_status & irq_enable)), f"irq {irq} with IRQ_STATUS {irq_status:#x}"
         assert not irq_status & IRQ_UNCORRECTABLE
         await self.check_port_counters()
 
@@ -920,7 +937,8 @@ async def stress(dut, seed, steps, array_injects=True):
     )
 
     # The run reached its cases
-    assert env.model.counter_reads_checked == run.counter_reads, f"{run.counter_reads} counter reads, {env.model.counter_reads_checked} checked"
+    checked = env.model.counter_reads_checked
+    assert checked == run.counter_reads, f"{run.counter_reads} counter reads sent, {checked} checked"
     assert full == {"host", "long_prefix"}, f"TABLE_FULL seen only for {sorted(full)}"
     for name in ("OK", "EXISTS", "NOT_FOUND", "BAD_COMMAND"):
         assert statuses.get(name), f"no command completed {name}"

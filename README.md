@@ -208,7 +208,10 @@ Timing and layout figures are in `doc/synthesis.rst`, which also says what has n
   specification bounds it at 64 x 96 + 48 x 4 + 400 = 6,736 clocks (Update time). A replay of the
   run's host route commands and MOVE_LIMIT and BUCKET_BUDGET writes alone, with and without keys,
   completed that insert. With the scrubber kept off until the last phase, the same seed runs to the
-  end and passes, so both hangs need the scrubber on.
+  end and passes, so both hangs need the scrubber on. Other seeds of the stress run hang the same
+  way in a COUNTER_READ of a next-hop counter (seed 28, 1,600 steps), a host ROUTE_ADD (seed 103),
+  a long-prefix ROUTE_DEL (seed 109) and a trie ROUTE_ADD of an IPv6 /48 (seed 110, the last three
+  with 3,000 steps and no compare-array errors), so the two cases may well be one fault.
 - Some rules of the interface specification have no top-level test: the wrap of key numbers at
   2^32, keys through ACL words stored with reserved bits set, TABLE_FULL after an IPv6 fill of the
   full-size tables, and an ACL near 16K rules at full size (the small build holds 1,792 rules plus
