@@ -209,6 +209,21 @@ def current_test():
 
 _runs = {}
 
+# RUN SEED
+# The top-level runner passes its own seed (dv/top/runner.py). The unit benches take the run seed
+# of UARU_SEED only for their initial state, since their stimulus seeds are their own.
+VERILATOR_SEED = "+verilator+seed+"
+
+
+def unit_verilator_seed():
+    text = os.environ.get("UARU_SEED", "").strip()
+    if not text:
+        return 1
+    seed = int(text)
+    if not 1 <= seed < 2**31:
+        raise ValueError(f"UARU_SEED must be from 1 to {2**31 - 1}, not {seed}")
+    return seed
+
 
 def shared_test(self, *args, **kwargs):
     bound = _test_signature.bind(self, *args, **kwargs)
@@ -227,6 +242,10 @@ def shared_test(self, *args, **kwargs):
         if arguments["results_xml"] is not None:
             arguments["results_xml"] = str(test_dir / Path(arguments["results_xml"]).name)
     test_dir.mkdir(parents=True, exist_ok=True)
+
+    # Initial-state seed of every simulation that names none, so that each log shows it
+    if not any(str(arg).startswith(VERILATOR_SEED) for arg in arguments["plusargs"]):
+        arguments["plusargs"] = list(arguments["plusargs"]) + [f"{VERILATOR_SEED}{unit_verilator_seed()}"]
 
     if not COVERAGE:
         return _original_test(*bound.args, **bound.kwargs)

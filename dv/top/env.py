@@ -24,12 +24,38 @@ from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Tim
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink, AxiStreamSource
 
+from runner import VERILATOR_SEED, run_seed
 from scoreboard import Scoreboard
 from uaru_model import UaruModel, consts
 
 CLOCK_PERIOD_PS = 2500
 UNKNOWN_AS_ZERO = str.maketrans("xzXZuUwWlLhH-", "0000000000110")
 INIT_LIMIT = {"full": 140_000, "small": 4_000}
+
+
+# STIMULUS SEED
+def stimulus_random(seed):
+    """Generator of a test whose own seed is seed, moved by the run seed of UARU_SEED.
+
+    With no run seed it is random.Random(seed), the stimulus of the suite. A run seed is mixed in
+    through a string seed, which Python hashes with SHA-512, so the generators of two tests stay
+    apart on every run seed.
+    """
+    run = run_seed()
+    if run is None:
+        return random.Random(seed)
+    return random.Random(f"uaru:{run}:{seed}")
+
+
+def seed_note(seed):
+    """Log line with the seeds of a run, to rerun it."""
+    run = run_seed()
+    prefix = VERILATOR_SEED[1:]
+    named = [name[len(prefix) :] for name in cocotb.plusargs if name.startswith(prefix)]
+    return (
+        f"seeds: UARU_SEED={'unset' if run is None else run}, test seed {seed}, "
+        f"Verilator seed {named[-1] if named else 'not given'}"
+    )
 
 
 # BACKPRESSURE PATTERNS
@@ -106,10 +132,11 @@ class UaruEnv:
     def __init__(self, dut, size=None, seed=1, max_cycles=2_000_000, max_errors=25, **model_options):
         self.dut = dut
         self.size = size or os.environ.get("UARU_SIZE", "full")
-        self.rng = random.Random(seed)
+        self.rng = stimulus_random(seed)
         self.max_cycles = max_cycles
         self.max_errors = max_errors
         self.log = logging.getLogger("cocotb.uaru")
+        self.log.info(seed_note(seed))
         # One lane per beat keeps the agents to one Python step per beat.
         self.model_options = model_options
         self.latency = None

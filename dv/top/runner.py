@@ -3,8 +3,10 @@
 build_top(size) builds uaru_top once per size ("full" or "small") into build/top_full or
 build/top_small, under a file lock so that two pytest runs never build the same folder at
 once. A stamp of the sources and arguments lets later calls reuse the binary.
-run_top(size, module, testcase) runs cocotb tests of one module on a fixed seed and fails
-the calling pytest test when any cocotb test fails.
+run_top(size, module, testcase) runs cocotb tests of one module and fails the calling pytest
+test when any cocotb test fails. Each test draws its stimulus from its own fixed seed, and the
+simulation starts from Verilator's initial state of seed 1, unless UARU_SEED gives a run seed
+(see run_seed).
 """
 
 import fcntl
@@ -34,6 +36,32 @@ BUILD_ARGS = [
     "20000",
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
+VERILATOR_DEFAULT_SEED = 1
+VERILATOR_SEED = "+verilator+seed+"
+
+
+def run_seed():
+    """Run seed from UARU_SEED, or None when unset.
+
+    A run seed moves the stimulus of every test (env.stimulus_random) and becomes the Verilator seed
+    of the initial state. Verilator takes seeds from 1 to 2**31 - 1, and 0 would pick one at random.
+    """
+    text = os.environ.get("UARU_SEED", "").strip()
+    if not text:
+        return None
+    seed = int(text)
+    if not 1 <= seed < 2**31:
+        raise ValueError(f"UARU_SEED must be from 1 to {2**31 - 1}, not {seed}")
+    return seed
+
+
+def verilator_seed(plusargs=()):
+    """Seed of Verilator's initial state: the one plusargs name, else the run seed, else 1."""
+    named = [arg[len(VERILATOR_SEED) :] for arg in plusargs if arg.startswith(VERILATOR_SEED)]
+    if named:
+        return int(named[-1])
+    seed = run_seed()
+    return VERILATOR_DEFAULT_SEED if seed is None else seed
 
 
 def build_dir(size):
@@ -149,12 +177,13 @@ def build_top(size):
     return folder
 
 
-def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plusargs=()):
+def run_top(size, module, testcase=None, seed=None, extra_env=None, plusargs=()):
     """Run cocotb module (a file name in dv/top without .py) on the size's build.
 
     testcase is a name or a list of names (all tests of the module when None). plusargs go
-    to the simulator after the usual ones and name the run folder too. Fails the calling
-    pytest test if the simulation fails or any cocotb test fails.
+    to the simulator after the usual ones and name the run folder too. seed is cocotb's own
+    (DEFAULT_SEED, or the run seed when one is given). Fails the calling pytest test if the
+    simulation fails or any cocotb test fails.
     """
     import pytest
     from cocotb_tools.check_results import get_results
@@ -163,6 +192,16 @@ def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plus
     names = [testcase] if isinstance(testcase, str) else testcase
     label = module + ("" if names is None else "_" + "_".join(names))
     label += "".join("_" + "_".join(part for part in plusarg.split("+") if part) for plusarg in plusargs)
+    stimulus_seed = run_seed()
+    initial_seed = verilator_seed(plusargs)
+    if stimulus_seed is not None:
+        label += f"_seed_{stimulus_seed}"
+    if seed is None:
+        seed = DEFAULT_SEED if stimulus_seed is None else stimulus_seed
+    seeds = f"UARU_SEED={'unset' if stimulus_seed is None else stimulus_seed}, {VERILATOR_SEED}{initial_seed}"
+    simulator_args = PLUSARGS + list(plusargs)
+    if not any(arg.startswith(VERILATOR_SEED) for arg in plusargs):
+        simulator_args.append(f"{VERILATOR_SEED}{initial_seed}")
     test_dir = folder / "runs" / label
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
@@ -173,7 +212,7 @@ def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plus
         if folder_path not in sys.path:
             sys.path.insert(0, folder_path)
     environment = {"UARU_SIZE": size}
-    for name in ("UARU_DUMP", "UARU_MAX_ERRORS", "UARU_PORT_TRACE"):
+    for name in ("UARU_DUMP", "UARU_MAX_ERRORS", "UARU_PORT_TRACE", "UARU_SEED"):
         if name in os.environ:
             environment[name] = os.environ[name]
     environment.update(extra_env or {})
@@ -185,7 +224,7 @@ def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plus
             hdl_toplevel_lang="verilog",
             testcase=names,
             seed=seed,
-            plusargs=PLUSARGS + list(plusargs),
+            plusargs=simulator_args,
             extra_env=environment,
             build_dir=folder,
             test_dir=test_dir,
@@ -196,9 +235,9 @@ def run_top(size, module, testcase=None, seed=DEFAULT_SEED, extra_env=None, plus
         # Under pytest the runner exits when a cocotb test fails.
         if results.exists():
             tests, failed = get_results(results)
-            pytest.fail(f"{failed} of {tests} cocotb tests failed in {label}, see {test_dir / 'sim.log'}")
-        pytest.fail(f"simulation of {label} ended with {stop.code} and no results, see {test_dir / 'sim.log'}")
+            pytest.fail(f"{failed} of {tests} cocotb tests failed in {label} ({seeds}), see {test_dir / 'sim.log'}")
+        pytest.fail(f"simulation of {label} ({seeds}) ended with {stop.code} and no results, see {test_dir / 'sim.log'}")
     tests, failed = get_results(results)
     if tests == 0 or failed:
-        pytest.fail(f"{failed} of {tests} cocotb tests failed in {label}, see {test_dir / 'sim.log'}")
+        pytest.fail(f"{failed} of {tests} cocotb tests failed in {label} ({seeds}), see {test_dir / 'sim.log'}")
     return results
