@@ -284,6 +284,7 @@ RESET_OUTPUTS = (
     "irq",
 )
 FIRST_ACCESS_CYCLES = 4
+FALL_WAIT_CYCLES = 512
 BAD_COMMAND_BIT = 0x8
 CLASS_FIRST_WRITE = 3
 
@@ -321,9 +322,14 @@ async def reset_outputs_async(dut):
         await env.clocks(40 + 7 * round_number)
 
         # Fall between edges
+        # The fall waits for a cycle with s_key_axis_tready high, because the random result stalls
+        # can fill the pipeline and hold it low at all three falls, which leaves its check empty.
         traffic.running = False
-        await RisingEdge(dut.clk)
-        await ReadOnly()
+        for _ in range(FALL_WAIT_CYCLES):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if str(dut.s_key_axis_tready.value) == "1":
+                break
         before = output_levels(dut)
         await Timer(900, unit="ps")
         dut.rst_n.value = 0
