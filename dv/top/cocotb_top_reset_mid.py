@@ -35,7 +35,7 @@ from uaru_model.consts import (
     SRC_NONE,
     ST_OK,
 )
-from uaru_model.route_tables import OP_ROUTE_ADD, HostTable
+from uaru_model.route_tables import OP_ROUTE_ADD, OP_ROUTE_DEL, HostTable
 
 V4 = FAMILY_IPV4
 V6 = FAMILY_IPV6
@@ -200,6 +200,18 @@ def longest_insert(table, addresses):
     return best
 
 
+def opening_route(table, held, addresses):
+    """Held address whose delete lets a spare address make the most moves."""
+    best = (0, None)
+    for address in held:
+        trial = table.copy()
+        trial.command(OP_ROUTE_DEL, V4, COLLIDE_VRF, address, 0, MOVE_LIMIT, BUCKET_BUDGET)
+        moves = longest_insert(trial, addresses)[0]
+        if moves > best[0]:
+            best = (moves, address)
+    return best[1]
+
+
 @cocotb.test()
 async def reset_mid_cuckoo_move(dut):
     """Fill three buckets of each way to one free slot, add a route whose insert must make two or
@@ -228,6 +240,17 @@ async def reset_mid_cuckoo_move(dut):
     for attempt in range(4):
         image = host_image(await read_buckets(env, shared, tag=0x6B00), buckets)
         moves, newcomer = longest_insert(image, addresses)
+
+        # A random fill can leave its free slot where no chain of moves leads. One held route is
+        # then deleted, the one whose slot gives a spare address the longest insert.
+        if moves < 2:
+            opened = opening_route(image, held, addresses)
+            assert opened is not None, f"attempt {attempt}: no held route opens a slot that needs two moves"
+            removed = await env.command(route_del(COLLIDE_VRF, V4, 32, opened, tag=0x6B80 + attempt))
+            assert removed.status == ST_OK, removed.status_name
+            held.remove(opened)
+            image = host_image(await read_buckets(env, shared, tag=0x6B00), buckets)
+            moves, newcomer = longest_insert(image, addresses)
         assert moves >= 2, f"attempt {attempt}: no spare address needs two moves (best {moves})"
         addresses.remove(newcomer)
         before = await env.csr_read(CSR_CUCKOO_MOVES)
