@@ -63,12 +63,15 @@ arrives and never decreases. It may fall below the keys accepted when the comman
 bubble already in the pipeline can perform the command's write, but not below the keys accepted L
 cycles before the command's last beat was accepted.
 
-Every run uses a fixed seed. Verilator 5.052 builds the design with ``--assert`` and
-``--x-assign unique --x-initial unique``, and the simulation runs with ``+verilator+rand+reset+2``, so
-no flop or memory word starts at zero by default. Verilator draws these values from seed 1 unless
-``+verilator+seed+`` names another, so every test starts from the same initial state, and
-``test_top_random_init`` runs one scenario from eight other states. The bound checker modules of
-``rtl/sva.f`` are part of every build, and a failing assertion fails the test.
+Every test draws its stimulus from one generator, seeded with a constant of its own (the ``seed`` of
+``UaruEnv``), so a run of the suite repeats the same stimulus. Verilator 5.052 builds the design with
+``--assert`` and ``--x-assign unique --x-initial unique``, and the simulation runs with
+``+verilator+rand+reset+2 +verilator+seed+1``, so no flop or memory word starts at zero by default
+and every test starts from the same initial state. Verilator takes seed 1 also when no seed is given,
+and draws a new seed only for ``+verilator+seed+0``. ``test_top_random_init`` runs one scenario from
+eight other states, and a run seed moves both the stimulus and the initial state (see Run seeds).
+The bound checker modules of ``rtl/sva.f`` are part of every build, and a failing assertion fails the
+test.
 
 The environment holds ``clk`` low and ``rst_n`` high at time 0, drops ``rst_n`` a quarter period
 later, and gives the first rising clock edge one period after time 0. The reset synchronizer is thus
@@ -314,7 +317,8 @@ Tests
      - Three more resets with every table kind loaded and traffic running, each between a command's
        last beat and its completion: a host insert whose search needs two or more cuckoo moves, reset
        once ``CUCKOO_MOVES`` has counted a move and before the last one (the case reads the bucket
-       slots back and picks the route with the model's search); an ACL_SWITCH to a rebuilt IPv4 table
+       slots back and picks the route with the model's search, after deleting the held route that
+       opens the best slot when no spare route needs two moves); an ACL_SWITCH to a rebuilt IPv4 table
        loaded into version 1; and a COUNTER_READ with clear of a rule counter that has counted. The
        first-cycle key, command and CSR read and the register checks are those of
        ``test_reset_loaded_tables``. Then every word the load wrote (trie root and node, ECMP group and
@@ -605,7 +609,8 @@ Tests
        field of both families at walking-one values (13 bits of each IPv6 address), in tables of
        eight exact rules, must hit the rule of its one set bit, and the next-hop and rule byte
        counters must add up pkt_len values of every bit. ``rst_n`` dropped between clock edges in
-       traffic must take every ready and valid output and ``irq`` low in the same time step, and a
+       traffic, each time in a cycle with ``s_key_axis_tready`` high, must take every ready and
+       valid output and ``irq`` low in the same time step, and a
        PROFILE write presented in the first cycle after release must be accepted within four
        cycles and used by key 0. During init INIT_PROGRESS must never run ahead of the cycles since
        release and must end at 2,048, and a STATUS read aimed at the first cycle with either
@@ -953,6 +958,73 @@ own folder below it (``runs/<test>``). The order of the run is set there too. Th
 one small top-level test go first, so both top-level builds start at once, and the unit tests keep
 the other workers busy meanwhile, the first test of every unit file ahead of the second. The other
 full-size tests follow, then the remaining top-level tests and the model tests.
+
+Run seeds
+---------
+
+A run seed moves the stimulus and the initial state of every top-level test. It is a whole number
+from 1 to 2,147,483,647, given in ``UARU_SEED``, for example
+``UARU_SEED=23 build/venv/bin/python -m pytest -q -n 2 dv/top/test_top_faults.py``.
+
+- ``stimulus_random`` in ``env.py`` builds the generator of ``UaruEnv`` from the test's own seed.
+  Without a run seed it is ``random.Random`` of that seed, so the suite draws the stimulus it always
+  drew. With one it is seeded with a string of the run seed and the test's seed, so every test draws
+  new stimulus and no two tests share a generator. Every random draw of the top-level tests comes
+  from this generator, the ACL tree builder's included.
+- The run seed is also the Verilator seed (``+verilator+seed+``), except in ``test_top_random_init``,
+  whose eight seeds stay. Without a run seed every simulation gets ``+verilator+seed+1``.
+- cocotb's own seed, which seeds Python's ``random`` module, is 20,261 without a run seed and the run
+  seed with one. No test draws from it.
+- A run folder gets the suffix ``_seed_<n>``. Every ``UaruEnv`` logs its seeds at time 0 (for example
+  ``seeds: UARU_SEED=23, test seed 5902, Verilator seed 23``), and a failing test names the run seed
+  and the Verilator seed in its failure message, so the same ``UARU_SEED`` on the same pytest id
+  reruns it.
+- The unit benches in ``dv/unit`` keep their own stimulus seeds. ``dv/conftest.py`` gives every
+  simulation that names no Verilator seed the run seed, or 1, so a run seed moves only their initial
+  state.
+
+A run without ``UARU_SEED`` is unchanged by the run seed. The port traces (``UARU_PORT_TRACE``) of
+``test_line_rate_small``, ``test_usecase[uc4_ecmp_rebalance]`` and ``test_faults[faults_inject_single]``
+were identical before and after it was added, and two runs of the first two with ``UARU_SEED=7`` gave
+identical traces that differ from those without.
+
+Runs on other seeds
+~~~~~~~~~~~~~~~~~~~
+
+We ran the small-build top-level tests on other run seeds outside the suite, two workers at a time
+(``UARU_SEED=<n> build/venv/bin/python -m pytest -q -n 2 <ids>``). Set A holds 108 tests: the
+small-build tests of ``test_top_traffic``, ``test_top_usecases``, ``test_top_acl``,
+``test_top_counters``, ``test_top_faults``, ``test_top_unit_faults`` and the twelve
+``test_top_spec_*`` files, and eight tests of other files whose ids name traffic, counters or ACL.
+Set B holds the other 81, so A and B together are every top-level test except the six on the
+full-size build and the scoreboard's own tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run seeds
+     - Tests
+     - Outcome
+   * - 11, 23, 37
+     - Set A
+     - 11 and 37 passed. On 23 ``test_spec_keys[reset_outputs_async]`` failed its own check that
+       ``s_key_axis_tready`` was high just before at least one of its three resets, because the
+       random result stalls held the key port low at all three. The reset now falls in a cycle with
+       ``s_key_axis_tready`` high. The test then passed on 11, 23 and 37 and without a run seed.
+   * - 59, 83, 131, 173, 211
+     - Set A, after that fix
+     - All passed.
+   * - 11, 23, 37, 59, 83, 131
+     - Set B
+     - All passed except ``test_reset_mid_command[reset_mid_cuckoo_move]`` on 59, whose set-up found
+       no spare route that needs two moves. The random fill had left its free slot in a way-1 bucket
+       that none of the routes in the way-0 buckets can move to. The test now deletes one held route
+       in that case, the one whose slot gives a spare route the longest insert. It then passed on 59
+       and 11 and, with the same port trace as before the change, without a run seed. 83 and 131
+       ran after the fix.
+
+Both failures were set-up slips of the testbench, and no run showed a fault of the RTL. The full-size
+tests, the unit benches and the coverage builds were not run on other seeds.
 
 CI time
 -------
