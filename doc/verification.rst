@@ -76,7 +76,7 @@ cleared by a falling edge before any clock edge, whatever its initial state. Wit
 set to a file name, every port is written to that file in the run folder after each rising edge,
 one line per cycle counted from the release of ``rst_n``, so that two runs can be compared with diff.
 
-Two builds are used. The full-size build (``build/top_full``) runs the six top-level tests marked
+Two builds are used. The full-size build (``build/top_full``) runs the ten top-level tests marked
 full in the table below, which measure the requirement's figures or need full-size tables. The
 small build (``build/top_small``, with ``UARU_SIZE_SMALL`` defined) has the same formats and latency
 with far smaller tables, so init takes about 2,100 cycles instead of 131,000 and a bank can be
@@ -672,6 +672,52 @@ Tests
        groups of 4,096 slots must find every refused rewrite left the group as it was, and keys
        through the first must reach at least 48 of its 64 next hops. The last next hop, member
        slot, next-hop counter, rule counter, ACL node, rule row and route result word must be taken
+   * - ``test_top_spec_full::test_spec_full[full_exact_tables_full]``
+     - full
+     - The exact-match tables full, under IPv6 traffic. The 128-entry long-prefix table is filled
+       with /65 to /127 routes, and four more inserts must complete TABLE_FULL, an add of a held
+       route EXISTS and a modify OK, with LONG_PREFIX_ROUTES at 128 and both copies of every entry
+       as the model placed them. After two deletes exactly two of the refused routes must be
+       taken. Ten IPv6 /128 routes whose address bits are chosen by elimination over GF(2) so
+       that CRC-32 and CRC-32C both agree share one bucket pair. Eight must be taken and the
+       other two refused with TABLE_FULL at the reset MOVE_LIMIT and BUCKET_BUDGET, because the
+       search finds only the same two buckets again. A delete must let exactly one of them in.
+       A second pair whose way-0 routes have room in their own way-1 buckets must refuse an
+       insert at BUCKET_BUDGET 2 and take it with one move at 64. Every status, HOST_ROUTES,
+       CUCKOO_MOVES and the slots of the buckets involved must follow the cuckoo search
+   * - ``test_top_spec_full::test_spec_full[full_trie_out_of_memory]``
+     - full
+     - Trie level 11, the smallest bank (4,096 words), filled by IPv6 /64 routes, 33 under each
+       level-10 node so that every parent holds a child block of 64 words, until ROUTE_ADD
+       completes OUT_OF_MEMORY. That came after 2,045 routes under 62 parents with ALLOC_FREE of
+       level 11 at 33. The refused route must be refused again with ALLOC_FREE unchanged while
+       keys aimed at it and its neighbours see the table unchanged, the 33 routes of one parent
+       must delete OK at exhaustion, and the refused route and eight of the deleted ones must
+       then be taken
+   * - ``test_top_spec_full::test_spec_full_result_memory``
+     - full
+     - The route result memory filled by IPv6 routes, each alone in its node, until ROUTE_ADD
+       completes OUT_OF_MEMORY, then the refusal, delete and re-add checks of the level-11 case.
+       Marked ``long`` and left out of ``make test``, and not yet run to the end (see Not yet
+       covered)
+   * - ``test_top_spec_full::test_spec_full[full_acl4_near_capacity]`` and
+       ``[full_acl6_near_capacity]``
+     - full
+     - An ACL near the rule counter depth. The tree builder places 16,384 IPv4 rules (rule ids 0
+       to 16,383) or 12,288 IPv6 rules in version 1 of a table whose version 0 holds 200 rules.
+       With the small tables, 1,042 of the 2,048 rule rows and 4,088 of the 4,096 level-3 words
+       are then in use for IPv4, and 1,600 rows for IPv6. Every word
+       is written with ACL_RULE, ACL_NODE and ACL_ROOT. ACL_SWITCH then runs under keys of both
+       families, the other family through a table of its own (8 IPv6 or 300 IPv4 rules). More
+       than 100 keys on each side of the commit point must get different outcomes from the two
+       versions, every result must match the model's linear search, and rule counters read with
+       COUNTER_READ must match, one of them a rule id in the top sixteenth of the table
+
+The four ``test_spec_full`` cases were each run alone with ``-n 1`` on an up-to-date full-size
+build, beside two layouts, and took 70 s (``[full_exact_tables_full]``), 141 s
+(``[full_trie_out_of_memory]``), 121 s (``[full_acl4_near_capacity]``) and 105 s
+(``[full_acl6_near_capacity]``) of wall time, about 25 s of it init in each. They run in
+``make test`` with the other full-size tests.
 
 Every new unit also has its own testbench against a Python model written from the specification:
 ``dv/unit/hostlp`` (host and long-prefix lookup, repair, and a repair that meets a route
@@ -935,11 +981,13 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 330 of the 332 tests that
-pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 195 top-level
-tests, five of which check the review helpers without a build. That is every test except the one
+worker per core by default (``make test JOBS=3`` for fewer). It runs 334 of the 337 tests that
+pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 199 top-level
+tests, five of which check the review helpers without a build. That is every test except the two
 marked ``long`` and the netlist test in ``dv/gate``. No test is marked as an expected failure.
-The ``long`` test is ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
+One ``long`` test is ``dv/top/test_top_spec_full.py::test_spec_full_result_memory``, the route
+result memory fill at full size (see Not yet covered). The other is
+``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host
 table fill at full size, which simulates several million clocks and runs outside CI with
 ``make hostfill``. The netlist test needs a synthesized netlist and runs from ``make gate``. One
 file runs alone with ``build/venv/bin/python -m pytest dv/top/test_top_reset.py``, and one review
@@ -977,7 +1025,7 @@ Per-test limit
 ~~~~~~~~~~~~~~
 
 ``make test`` and ``make coverage`` give every test 1,800 s of wall-clock time (``TEST_TIMEOUT``),
-and each of the six tests on the full-size top-level build 3,600 s (``FULL_SIZE_TIMEOUT``, set as a
+and each of the ten tests on the full-size top-level build 3,600 s (``FULL_SIZE_TIMEOUT``, set as a
 mark in ``dv/conftest.py``). The limit does not count the test's Verilator build or its wait for
 another worker that builds the same folder. ``dv/conftest.py`` stops the timer for the build and
 starts it again with the time that was left. A test past its limit fails with
@@ -1255,3 +1303,22 @@ Not yet covered
   90 % through the RTL would take several hours.
 - The clear of a moved entry's old slot after an abort in the moves (DR-17) cannot be reached from the
   ports, so only ``dv/unit/cuckoo`` covers it.
+- The route result memory has not been run out at full size. It has 130,945 free words after init
+  and a word holds four route results. We estimate that a fill needs about 131,000 inserts, each
+  the only route of its trie node, because no insert adds more than one result word in use.
+  ``test_spec_full_result_memory`` is that fill (IPv6 routes of lengths 7 to 31 in nodes of levels
+  2 to 6, then the refusal, delete and re-add checks of the level-11 case). It is marked ``long``,
+  so ``make test`` leaves it out, and it runs alone with
+  ``build/venv/bin/python -m pytest -q -m long dv/top/test_top_spec_full.py``. Its one run so far
+  was stopped after 8 minutes, before its first progress report at 8,192 routes, with no refusal
+  and no failure, so it has not been run to the end. At the insert rate of
+  ``test_spec_full[full_trie_out_of_memory]`` (2,045 inserts in about 115 s after init) a whole
+  run would take about two hours. The small build runs the result memory out in
+  ``test_top_exhaust`` and ``test_spec_alloc``. Of the trie banks only level 11, the smallest, is
+  exhausted at full size.
+- At full size the row, node word address and counted rule id of an ACL command are exactly as wide
+  as their tables (Pointers beyond a table), so no ACL command one past the limit can be formed and
+  the ACL tests near capacity have no refusal case. The small build checks those refusals in
+  ``test_spec_commands``. The IPv6 case loads 12,288 rules and not 16,384, which would need every
+  slot of all 2,048 rule rows with no rule copied into a second leaf. The builder placed the
+  12,288 rules as 12,289 copies in 3,278 leaves.

@@ -28,8 +28,12 @@ FIRST = [
 ]
 FULL_SIZE = [
     "top/test_top_acl.py::test_acl[uc3_acl_replace]",
+    "top/test_top_spec_full.py::test_spec_full[full_trie_out_of_memory]",
+    "top/test_top_spec_full.py::test_spec_full[full_acl4_near_capacity]",
+    "top/test_top_spec_full.py::test_spec_full[full_acl6_near_capacity]",
     "top/test_top_traffic.py::test_route_changes",
     "top/test_top_traffic.py::test_line_rate",
+    "top/test_top_spec_full.py::test_spec_full[full_exact_tables_full]",
 ]
 
 # WALL-CLOCK LIMITS
