@@ -1309,11 +1309,10 @@ Not yet covered
   ``test_spec_full_result_memory`` is that fill (IPv6 routes of lengths 7 to 31 in nodes of levels
   2 to 6, then the refusal, delete and re-add checks of the level-11 case). It is marked ``long``,
   so ``make test`` leaves it out, and it runs alone with
-  ``build/venv/bin/python -m pytest -q -m long dv/top/test_top_spec_full.py``. Its one run so far
-  was stopped after 8 minutes, before its first progress report at 8,192 routes, with no refusal
-  and no failure, so it has not been run to the end. At the insert rate of
-  ``test_spec_full[full_trie_out_of_memory]`` (2,045 inserts in about 115 s after init) a whole
-  run would take about two hours. The small build runs the result memory out in
+  ``build/venv/bin/python -m pytest -q -m long dv/top/test_top_spec_full.py``. It has not been run
+  to the end. Its longer run was stopped after 71 minutes, with 57,344 routes added in 18.3
+  million cycles, none refused and no failure. At that rate, about 320 cycles and 75 ms per
+  insert beside two layouts, a whole run takes about 2.7 hours. The small build runs the result memory out in
   ``test_top_exhaust`` and ``test_spec_alloc``. Of the trie banks only level 11, the smallest, is
   exhausted at full size.
 - At full size the row, node word address and counted rule id of an ACL command are exactly as wide
