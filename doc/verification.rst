@@ -1121,8 +1121,8 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 334 of the 337 tests that
-pytest collects in ``dv``: 75 model tests, 15 scoreboard tests, 45 unit tests and 199 top-level
+worker per core by default (``make test JOBS=3`` for fewer). It runs 351 of the 354 tests that
+pytest collects in ``dv``: 76 model tests, 18 scoreboard tests, 45 unit tests and 212 top-level
 tests, five of which check the review helpers without a build. That is every test except the two
 marked ``long`` and the netlist test in ``dv/gate``. Three tests are marked as strict expected
 failures because they show RTL faults: ``test_top_stress[counter_read_hang]``,
