@@ -1248,6 +1248,29 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 257
      - 61 min, 10.1 GB
      - Passed at the first attempt, ``NUM_CORES=3`` beside two other layouts
+   * - ``uaru_maint_arbiter``
+     - ffb0c03
+     - 23,819
+     - none
+     - 8,757.6 um2, 34.1 %
+     - +898.9 ps, +1,316.6 ps
+     - +29.2 ps, +19.5 ps
+     - 0
+     - 579
+     - 81 min, 8.7 GB
+     - Passed at the first attempt, ``NUM_CORES=3`` beside two other layouts. We held its router
+       stopped for 24 minutes of that time while memory ran short
+   * - ``uaru_ecc_ram.lp_golden``
+     - ffb0c03
+     - 20,175
+     - none
+     - 9,358.8 um2, 30.7 %
+     - +962.9 ps, +1,500.8 ps
+     - +25.0 ps, +17.3 ps
+     - 0
+     - 0
+     - 66 min, 7.5 GB
+     - Passed at the first attempt, ``NUM_CORES=2`` beside two other layouts
 
 The first attempt of ``uaru_acl_cmd`` met hold with the estimated parasitics after global routing,
 so no buffer was inserted, and missed it by 0.2 ps at WC with the extracted ones. The flow now
