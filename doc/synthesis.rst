@@ -1271,6 +1271,17 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 0
      - 66 min, 7.5 GB
      - Passed at the first attempt, ``NUM_CORES=2`` beside two other layouts
+   * - ``uaru_long_prefix_array.half``
+     - ffb0c03
+     - 25,170
+     - none
+     - 11,927.9 um2, 31.0 %
+     - +676.9 ps, +1,123.4 ps
+     - +44.3 ps, +27.8 ps
+     - 0
+     - 1
+     - 46 min, 10.5 GB
+     - Passed at the second attempt, ``NUM_CORES=3`` beside one other layout
 
 The first attempt of ``uaru_acl_cmd`` met hold with the estimated parasitics after global routing,
 so no buffer was inserted, and missed it by 0.2 ps at WC with the extracted ones. The flow now
