@@ -849,7 +849,9 @@ The rows below ran with the steps of ``make pnr`` for one unit (``finish`` and t
 ``NUM_CORES=2``, two or three at a time beside a whole-block synthesis, a small-build synthesis, the
 gate-level test and a CI run, at a load average of up to 30. The commit is the one whose RTL and
 ``syn/config.mk`` the run read. The RTL of each unit is the same on every later commit, except where
-a row says so. Slack is with the extracted parasitics, and wall time and peak memory are for the
+a row says so. We checked this with ``git diff`` over the files of each unit's module tree between
+its row's commit and the current RTL: the only later change to those files is a whitespace-only
+Verible reformat, after which every file's token text is unchanged. Slack is with the extracted parasitics, and wall time and peak memory are for the
 whole ``finish`` run, from ``/usr/bin/time -v``.
 
 .. list-table::
@@ -1282,6 +1284,17 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 1
      - 46 min, 10.5 GB
      - Passed at the second attempt, ``NUM_CORES=3`` beside one other layout
+   * - ``uaru_route_control``
+     - ffb0c03
+     - 25,031
+     - none
+     - 8,641.7 um2, 33.2 %
+     - +636.0 ps, +1,447.3 ps
+     - +35.3 ps, +17.0 ps
+     - 0
+     - 108
+     - 46 min, 8.9 GB
+     - Passed at the first attempt, ``NUM_CORES=3`` beside one other layout
 
 The first attempt of ``uaru_acl_cmd`` met hold with the estimated parasitics after global routing,
 so no buffer was inserted, and missed it by 0.2 ps at WC with the extracted ones. The flow now
@@ -1293,9 +1306,10 @@ They shared the machine with the whole-block synthesis of the same commit, a CI 
 up to four other layouts. Their wall time is the sum of both parts without the wait. The next-hop
 row includes about 30 minutes in which we held its router stopped while memory ran short.
 
-29 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
+36 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
 tall core at 50 %, whose router peaked at 6.8 GB where the square core of its earlier attempts took
-more than 9 GB.
+more than 9 GB. The rows on commit ffb0c03 ran two or three at a time with ``NUM_CORES`` 2 or 3,
+beside test runs of up to eight other jobs.
 
 The host interface passed on the RTL with the bad-command interrupt set at the handover, on the
 smaller core (30 %, pins on M4 to M7) of its attempt before. That attempt had met setup and hold
@@ -1306,22 +1320,18 @@ cannot share the machine with another large run.
 
 These have not passed:
 
-- ``uaru_long_prefix_array.half``. The kernel killed its detailed router out of memory at 7.3 GB,
-  beside the host interface's router and the synthesis. One attempt.
-- ``uaru_error_log``. The kernel killed the detailed router of its first attempt out of memory at
-  6.0 GB. Its second attempt met setup and hold after global routing (+646.9 ps clock slack in the
-  estimate), and we stopped it at the end of the working day in the second iteration of the
-  detailed router with 8,854 violations open.
-- ``uaru_ecc_ram.trie_root``. Its first attempt was stopped by us in global routing at the end of a
-  working day, and its second was cut off when the machine was shut down, with its log lost.
-- Not run: ``uaru_route_walk``,
-  ``uaru_maint_arbiter``, ``uaru_ecc_ram.lp_golden``, ``uaru_counter_bank.rule``,
-  ``uaru_counter_bank.next_hop`` and ``uaru_route_control``.
+- ``uaru_error_log`` (23,300 cells), a miss after two attempts. The kernel killed the detailed
+  router of its first attempt out of memory at 6.0 GB. Its second attempt met setup and hold after
+  global routing (+646.9 ps clock slack in the estimate, its best figure), and we stopped it in the
+  second iteration of the detailed router with 8,854 violations open.
+- ``uaru_counter_bank.next_hop``, one attempt. The kernel killed its detailed router out of memory
+  at 12.7 GB, in the first iteration with 3,545 violations open, while two other routers ran. Its
+  sibling ``uaru_counter_bank.rule`` passed with a router of 10.1 GB, so the next-hop bank needs
+  the machine nearly to itself.
 
 The detailed router needs more memory on the larger units than the die-area fit further below
-predicts. The routers of ``uaru_error_log`` and ``uaru_long_prefix_array.half`` held 6.0 GB and
-7.3 GB when the kernel killed them, so a unit of this size needs the machine to itself or one other
-small layout beside it.
+predicts: 6.0 GB to 10.5 GB on the units of 20,000 to 25,000 cells above, and 17.6 GB on the host
+interface. A unit of this size needs the machine to itself or one other small layout beside it.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
@@ -1594,7 +1604,7 @@ These units were not laid out to the end:
 - ``uaru_host_if``, failed both attempts (see above). Its run on the smaller core is under Layouts
   with the current SDC.
 - ``uaru_stats``, stopped by us in global routing, laid out as it was before the split.
-- The pieces of the section Layout units of the large units that are listed as not run under
+- The pieces of the section Layout units of the large units that are listed as not passed under
   Layouts with the current SDC.
 - The check step (``syn/pnr_check.tcl``) for every unit above that was run and did not finish,
   because no run wrote a final database, parasitics or DRC report for it to read.
@@ -1861,7 +1871,7 @@ Not run
 
 - A layout of ``uaru_top`` as a whole, because the small build has about 711,000 cells (the netlist
   of commit b162fbf) and the machine has 24 GB. The units were laid out instead, and the glue in ``uaru_top`` was not.
-- The layouts listed as not run under "Layouts with the current SDC".
+- The two layouts listed as not passed under "Layouts with the current SDC".
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
 - ``make pnr`` as one run over the whole unit list with the gate-level part.
