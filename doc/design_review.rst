@@ -12,7 +12,8 @@ CR-08 came from a code review of the feature-complete block, CR-09 from closing 
 repair rule, CR-10 and CR-11 from the synthesized netlist, CR-12 and CR-13 from a review of the
 interface specification for places where requests meet, CR-14 and CR-15 from the output register
 of the completion port and the layout of the host interface, CR-16 from timing the scrubber's
-pass, and CR-17 from a top-level test of deletes at exhaustion. This note keeps the result.
+pass, CR-17 from a top-level test of deletes at exhaustion, and CR-18 and CR-19 from the mixed
+stress test. This note keeps the result.
 The fixes are those of the specification (Uaru-LPM interface specification and Uaru-LPM
 architecture), and the last column names the test or run that covers each one, or says plainly
 that there is none. A run outside CI is marked as such in its row.
@@ -516,14 +517,33 @@ Findings
        the same, weaker, rule. The RTL is unchanged.
      - ``test_spec_limits[ipv6_trie_out_of_memory]``, which deletes at exhaustion after about
        90,000 cycles, and ``reclaim_queue.prove`` in ``make formal`` with the weaker assumption.
+   * - CR-18
+     - A mixed stress run with the scrubber on (keys at full rate, every command kind, register
+       traffic and single-bit MEM_INJECT into tables in use) leaves a command in execution forever
+       on some seeds: ``STATUS.CMD_BUSY`` stays set, no completion comes, and the block goes on
+       forcing one bubble in eight. Seen for COUNTER_READ, host and trie ROUTE_ADD and long-prefix
+       ROUTE_DEL. The same seeds pass with the scrubber off.
+     - Hang
+     - Open. The cause has not been found, and the RTL is unchanged.
+     - ``test_top_stress[counter_read_hang]`` and ``test_top_stress[host_insert_hang]``, strict
+       expected failures.
+   * - CR-19
+     - In the same stress run, the repair of a long-prefix compare entry that keys met with a
+       single-bit error posts its write between the read and the write of a MEM_INJECT of another
+       word, which the specification rules out.
+     - Ordering, possible data loss when both reach one entry (not run)
+     - Open. The cause has not been found, and the RTL is unchanged.
+     - ``test_top_stress[inject_beside_repair]``, a strict expected failure, stopped by the checker
+       assertion ``a_inject_no_write_between``.
 
 Results
 -------
 
 The covered-by column names tests and runs. ``make ci``, which ``.ci/run`` calls, runs the suite of
 ``make test`` on the coverage builds, ``make formal`` and ``make mutants``. Every test, proof and
-mutant named above runs in CI except the full-size host table fill, and no test named above is
-marked as an expected failure or skipped. These named runs are outside CI, and each row that names
+mutant named above runs in CI except the full-size host table fill. No test named above is
+skipped, and the only ones marked as expected failures are those of CR-18 and CR-19, which are
+open. These named runs are outside CI, and each row that names
 one says so:
 
 - ``make hostfill``, the full-size host table fill (``test_cuckoo_fill_full``, the one test marked
