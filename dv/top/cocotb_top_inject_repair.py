@@ -21,7 +21,7 @@ from uaru_model.consts import (
 from uaru_model.hostlp import MEM_LP_ARRAY, lp_entry
 from uaru_model.model import prefix_top
 
-NEXT_HOPS = 32
+NEXT_HOPS = 40
 ROUTE_LENGTH = 80
 BASE = 0x2001_0DB8_0C00 << 80
 ROUNDS = 8
@@ -91,7 +91,8 @@ async def test_inject_beside_repair(dut):
     next-hop word must hold its old codeword with exactly the one flipped bit, and the
     compare entry, met by keys after the inject, must be repaired from its golden word."""
     env, routes = await setup(dut, seed=4242)
-    next_hops = iter(range(1, NEXT_HOPS + 1))
+    # Next hops that no route uses, so that no key meets their planted errors
+    next_hops = iter(range(len(routes) + 1, NEXT_HOPS + 1))
     for round_number in range(ROUNDS):
         target = routes[round_number % len(routes)]
         entry = entry_of(env, target)
