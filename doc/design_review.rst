@@ -531,10 +531,15 @@ Findings
      - In the same stress run, the repair of a long-prefix compare entry that keys met with a
        single-bit error posts its write between the read and the write of a MEM_INJECT of another
        word, which the specification rules out.
-     - Ordering, possible data loss when both reach one entry (not run)
-     - Open. The cause has not been found, and the RTL is unchanged.
-     - ``test_top_stress[inject_beside_repair]``, a strict expected failure, stopped by the checker
-       assertion ``a_inject_no_write_between``.
+     - Ordering. When both reach one entry, the inject's write undoes the repair and leaves the
+       entry uncorrectable (read from the RTL, not run)
+     - Open, RTL unchanged. The long-prefix repair is started by keys, so neither the one-command
+       rule nor the scrubber's hold-off covers it, and the maintenance arbiter grants by priority
+       between the inject's read and its write. The fix is a hold in the arbiter, set when an
+       inject's read is posted and cleared with its write, during which only the inject is granted.
+     - ``test_top_stress[inject_beside_repair]`` and ``test_top_inject_repair[inject_beside_repair]``,
+       strict expected failures, both stopped by the checker assertion
+       ``a_inject_no_write_between``.
 
 Results
 -------

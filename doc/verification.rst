@@ -792,6 +792,14 @@ Tests
        the README. On the first a COUNTER_READ never completes, on the second a long-prefix
        repair posts a write between the read and the write of a MEM_INJECT, and on the third a
        host ROUTE_ADD never completes
+   * - ``test_top_inject_repair::test_top_inject_repair[inject_beside_repair]``
+     - small
+     - Four IPv6 /80 routes with the scrubber off, in 8 rounds of 1,200 keys at full rate, each
+       followed by one MEM_INJECT of a route's compare entry and four of next-hop words that no
+       route uses. Every completion must be OK and every result must match the model. The compare
+       entry must be logged by a key lookup and read back clean, and each next-hop word must read
+       back with exactly its one flipped bit, corrected. A strict expected failure: the repair's
+       write lands inside an inject and the checker stops the run in round 0 (CR-19)
    * - ``test_top_spec_full::test_spec_full[full_exact_tables_full]``
      - full
      - The exact-match tables full, under IPv6 traffic. The 128-entry long-prefix table is filled
@@ -1121,12 +1129,13 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 351 of the 354 tests that
-pytest collects in ``dv``: 76 model tests, 18 scoreboard tests, 45 unit tests and 212 top-level
+worker per core by default (``make test JOBS=3`` for fewer). It runs 352 of the 355 tests that
+pytest collects in ``dv``: 76 model tests, 18 scoreboard tests, 45 unit tests and 213 top-level
 tests, five of which check the review helpers without a build. That is every test except the two
-marked ``long`` and the netlist test in ``dv/gate``. Three tests are marked as strict expected
+marked ``long`` and the netlist test in ``dv/gate``. Four tests are marked as strict expected
 failures because they show RTL faults: ``test_top_stress[counter_read_hang]``,
-``[inject_beside_repair]`` and ``[host_insert_hang]`` (see the known issues of the README).
+``[inject_beside_repair]`` and ``[host_insert_hang]``, and
+``test_top_inject_repair[inject_beside_repair]`` (see the known issues of the README).
 One ``long`` test is ``dv/top/test_top_spec_full.py::test_spec_full_result_memory``, the route
 result memory fill at full size (see Not yet covered). The other is
 ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host

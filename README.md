@@ -138,9 +138,13 @@ figures are in Synthesis and timing, which also says what has not been run.
     command (Update time).
   - The repair of a long-prefix compare entry can post its write between the read and the write
     of a MEM_INJECT of another word, which the specification rules out (MEM_INJECT) and the checker
-    stops on (`test_top_stress[inject_beside_repair]`, seed 17). The case where both reach the
-    same entry, in which the repaired entry could be overwritten by the injected old word, has not
-    been run.
+    stops on (`test_top_stress[inject_beside_repair]` on seed 17, and the directed
+    `test_top_inject_repair[inject_beside_repair]`). The repair is started by keys, so neither the
+    one-command rule nor the scrubber's hold-off covers it, and the maintenance arbiter grants by
+    priority between the inject's read and its write. When both reach one entry, the inject's write
+    undoes the repair and leaves the entry uncorrectable, so keys get LOOKUP_ERROR until the next
+    repair (read from the RTL, not run). The fix, a hold in the arbiter from the inject's read to its
+    write, is not in this RTL.
 - `make pnr` has not passed. 36 of its 38 layout units have passed. `uaru_error_log` is a miss
   after two attempts: the kernel killed the first router out of memory at 6.0 GB, and the second
   met setup and hold after global routing (+646.9 ps in the estimate, its best figure) but was
