@@ -522,9 +522,15 @@ Findings
        traffic and single-bit MEM_INJECT into tables in use) leaves a command in execution forever
        on some seeds: ``STATUS.CMD_BUSY`` stays set, no completion comes, and the block goes on
        forcing one bubble in eight. Seen for COUNTER_READ, host and trie ROUTE_ADD and long-prefix
-       ROUTE_DEL. The same seeds pass with the scrubber off.
+       ROUTE_DEL. The same seeds pass with the scrubber off, whose counter reads set up the timing.
      - Hang
-     - Open. The cause has not been found, and the RTL is unchanged.
+     - Open, RTL unchanged. Every memory's read response is ORed onto one bus in the maintenance
+       arbiter, which holds only if no two responses meet. The counter banks answer six cycles
+       after their done and every other memory one cycle after, and the arbiter takes the next
+       access at a counter read's done, so a read of another memory five cycles later lands in
+       the same cycle. The merged response matches neither read, and both requesters wait
+       forever. The fix holds a read of any other memory out of the queue's head for six cycles
+       after a counter read's done.
      - ``test_top_stress[counter_read_hang]`` and ``test_top_stress[host_insert_hang]``, strict
        expected failures.
    * - CR-19

@@ -134,8 +134,12 @@ figures are in Synthesis and timing, which also says what has not been run.
     COUNTER_READ on seed 9101, with single-bit errors planted in long-prefix entries, and
     `test_top_stress[host_insert_hang]` for an IPv6 /128 ROUTE_ADD on seed 102. Both pass with the
     scrubber off. Other seeds hang the same way in a next-hop COUNTER_READ, a long-prefix
-    ROUTE_DEL and a trie ROUTE_ADD, so this is probably one fault. The specification bounds every
-    command (Update time).
+    ROUTE_DEL and a trie ROUTE_ADD. The specification bounds every command (Update time). The
+    cause was traced in both cases: the memories' read responses are ORed onto one bus in the
+    maintenance arbiter, the counter banks answer five cycles later than the other memories, and
+    the arbiter starts the next access at a counter read's done, so a read of another memory can
+    answer in the same cycle as the counter. The merged response matches neither read. The fix, a
+    six-cycle hold on reads of other memories after a counter read, is not in this RTL.
   - The repair of a long-prefix compare entry can post its write between the read and the write
     of a MEM_INJECT of another word, which the specification rules out (MEM_INJECT) and the checker
     stops on (`test_top_stress[inject_beside_repair]` on seed 17, and the directed
