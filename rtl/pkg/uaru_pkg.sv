@@ -306,16 +306,16 @@ package uaru_pkg;
   // MAINTENANCE ACCESS
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    requester_e             requester;
-    mem_id_e                mem;
-    logic [MaintAddrW-1:0]  addr;
-    logic                   write;
-    logic                   raw;        // write check bits as given, read returns the raw word
-    logic                   commit;     // the command's visible write
-    logic                   clear;      // counter read that also clears
-    logic                   flip;       // counter inject: XOR wcheck and wdata into the stored word
+    requester_e            requester;
+    mem_id_e               mem;
+    logic [MaintAddrW-1:0] addr;
+    logic                  write;
+    logic                  raw;     // write check bits as given, read returns the raw word
+    logic                  commit;  // the command's visible write
+    logic                  clear;   // counter read that also clears
+    logic                  flip;    // counter inject: XOR wcheck and wdata into the stored word
     logic [MaintCheckW-1:0] wcheck;
-    logic [MaintDataW-1:0]  wdata;
+    logic [MaintDataW-1:0] wdata;
   } maint_req_t;
 
   // Head of the ordered access queue, seen by every memory
@@ -341,8 +341,8 @@ package uaru_pkg;
     logic                   err_corr;
     logic                   err_uncorr;
     logic [MaintCheckW-1:0] syndrome;
-    logic [MaintCheckW-1:0] rcheck;      // stored check bits
-    logic [MaintDataW-1:0]  rdata;       // corrected data, or stored data when raw
+    logic [MaintCheckW-1:0] rcheck;  // stored check bits
+    logic [MaintDataW-1:0]  rdata;   // corrected data, or stored data when raw
   } maint_rsp_t;
 
   // Performed access as reported to the requesters and the sequencer
@@ -363,7 +363,7 @@ package uaru_pkg;
 
   typedef struct packed {
     logic                   valid;
-    logic                   uncorr;    // 0 corrected, 1 uncorrectable
+    logic                   uncorr;  // 0 corrected, 1 uncorrectable
     ecc_source_e            source;
     mem_id_e                mem;
     logic [MaintAddrW-1:0]  addr;
@@ -406,20 +406,20 @@ package uaru_pkg;
   // Key beat, LSB first: tag at bit 0. IPv4 addresses sit in bits 31:0 of
   // their 128-bit fields.
   typedef struct packed {
-    logic [KeyAxisW-358-1:0] reserved;       // 511:358
-    logic [TcpFlagsW-1:0]    tcp_flags;      // 357:350
-    logic [DscpW-1:0]        dscp;           // 349:344
-    logic [PortW-1:0]        dst_port;       // 343:328
-    logic [PortW-1:0]        src_port;       // 327:312
-    logic [ProtoW-1:0]       proto;          // 311:304
-    logic [AddrW-1:0]        dst_addr;       // 303:176
-    logic [AddrW-1:0]        src_addr;       // 175:48
-    logic [PktLenW-1:0]      pkt_len;        // 47:32
-    logic [VrfW-1:0]         vrf;            // 31:24
-    logic                    reserved_23;    // 23
-    family_e                 family;         // 22
+    logic [KeyAxisW-358-1:0] reserved;  // 511:358
+    logic [TcpFlagsW-1:0]    tcp_flags;  // 357:350
+    logic [DscpW-1:0]        dscp;       // 349:344
+    logic [PortW-1:0]        dst_port;   // 343:328
+    logic [PortW-1:0]        src_port;   // 327:312
+    logic [ProtoW-1:0]       proto;      // 311:304
+    logic [AddrW-1:0]        dst_addr;   // 303:176
+    logic [AddrW-1:0]        src_addr;   // 175:48
+    logic [PktLenW-1:0]      pkt_len;    // 47:32
+    logic [VrfW-1:0]         vrf;        // 31:24
+    logic                    reserved_23;  // 23
+    family_e                 family;     // 22
     logic [ClassW-1:0]       ingress_class;  // 21:16
-    logic [TagW-1:0]         tag;            // 15:0
+    logic [TagW-1:0]         tag;        // 15:0
   } key_t;
 
   typedef enum logic [3:0] {
@@ -536,11 +536,11 @@ package uaru_pkg;
 
   // One slot of a host bucket. An IPv4 address sits in bits 31:0, upper bits zero.
   typedef struct packed {
-    logic             valid;   // 155
-    family_e          family;  // 154
-    logic [VrfW-1:0]  vrf;     // 153:146
-    route_res_t       result;  // 145:128
-    logic [AddrW-1:0] addr;    // 127:0
+    logic             valid;    // 155
+    family_e          family;   // 154
+    logic [VrfW-1:0]  vrf;      // 153:146
+    route_res_t       result;   // 145:128
+    logic [AddrW-1:0] addr;     // 127:0
   } host_slot_t;
 
   // One IPv6 /65 to /127 route. Prefix bits beyond the length are zero.
@@ -605,18 +605,18 @@ package uaru_pkg;
 
   // Leaf. Slot s is lane s/2, half s%2 for IPv4 and lane s for IPv6.
   typedef struct packed {
-    logic [34:0]               reserved;   // 63:29
-    logic [AclSlotsPerRow-1:0] slot_mask;  // 28:13, at most 8 bits set
-    logic [AclRowW-1:0]        row;        // 12:2
-    acl_node_kind_e            kind;       // 1:0
+    logic [34:0]                reserved;   // 63:29
+    logic [AclSlotsPerRow-1:0]  slot_mask;  // 28:13, at most 8 bits set
+    logic [AclRowW-1:0]         row;        // 12:2
+    acl_node_kind_e             kind;       // 1:0
   } acl_leaf_t;
 
   typedef struct packed {
-    logic            deny;      // 24
-    logic            redirect;  // 23
-    logic            count;     // 22
-    logic [QosW-1:0] qos;       // 21:18
-    route_res_t      target;    // 17:0, redirect target
+    logic           deny;      // 24
+    logic           redirect;  // 23
+    logic           count;     // 22
+    logic [QosW-1:0] qos;      // 21:18
+    route_res_t     target;    // 17:0, redirect target
   } acl_action_t;
 
   // Root word at address {table, version}
@@ -651,27 +651,27 @@ package uaru_pkg;
   } acl_rule4_t;
 
   typedef struct packed {
-    logic [AclLaneWordW-AclRule6W-1:0] reserved;         // 511:452
-    logic                              valid;            // 451
-    acl_action_t                       action;           // 450:426
-    logic [RuleIdW-1:0]                rule_id;          // 425:412
-    logic [PriorityW-1:0]              rank;             // 411:396
-    logic [PortClassW-1:0]             port_class_mask;  // 395:388
-    logic [PortClassW-1:0]             port_class;       // 387:380
-    logic [TcpFlagsW-1:0]              tcp_flags_mask;   // 379:372
-    logic [TcpFlagsW-1:0]              tcp_flags;        // 371:364
-    logic [DscpW-1:0]                  dscp_mask;        // 363:358
-    logic [DscpW-1:0]                  dscp;             // 357:352
-    logic [ProtoW-1:0]                 proto_mask;       // 351:344
-    logic [ProtoW-1:0]                 proto;            // 343:336
-    logic [PortW-1:0]                  dst_port_hi;      // 335:320
-    logic [PortW-1:0]                  dst_port_lo;      // 319:304
-    logic [PortW-1:0]                  src_port_hi;      // 303:288
-    logic [PortW-1:0]                  src_port_lo;      // 287:272
-    logic [7:0]                        dst_len;          // 271:264, 0 to 128
-    logic [7:0]                        src_len;          // 263:256, 0 to 128
-    logic [AddrW-1:0]                  dst_prefix;       // 255:128
-    logic [AddrW-1:0]                  src_prefix;       // 127:0
+    logic [AclLaneWordW-AclRule6W-1:0] reserved;  // 511:452
+    logic                  valid;            // 451
+    acl_action_t           action;           // 450:426
+    logic [RuleIdW-1:0]    rule_id;          // 425:412
+    logic [PriorityW-1:0]  rank;             // 411:396
+    logic [PortClassW-1:0] port_class_mask;  // 395:388
+    logic [PortClassW-1:0] port_class;       // 387:380
+    logic [TcpFlagsW-1:0]  tcp_flags_mask;   // 379:372
+    logic [TcpFlagsW-1:0]  tcp_flags;        // 371:364
+    logic [DscpW-1:0]      dscp_mask;        // 363:358
+    logic [DscpW-1:0]      dscp;             // 357:352
+    logic [ProtoW-1:0]     proto_mask;       // 351:344
+    logic [ProtoW-1:0]     proto;            // 343:336
+    logic [PortW-1:0]      dst_port_hi;      // 335:320
+    logic [PortW-1:0]      dst_port_lo;      // 319:304
+    logic [PortW-1:0]      src_port_hi;      // 303:288
+    logic [PortW-1:0]      src_port_lo;      // 287:272
+    logic [7:0]            dst_len;          // 271:264, 0 to 128
+    logic [7:0]            src_len;          // 263:256, 0 to 128
+    logic [AddrW-1:0]      dst_prefix;       // 255:128
+    logic [AddrW-1:0]      src_prefix;       // 127:0
   } acl_rule6_t;
 
   // ---------------------------------------------------------------------------
@@ -690,14 +690,14 @@ package uaru_pkg;
   // ---------------------------------------------------------------------------
   // Intake output at StageIntakeOut
   typedef struct packed {
-    slot_t              slot;
-    logic [TagW-1:0]    tag;
-    family_e            family;
-    logic [VrfW-1:0]    vrf;
-    logic [AddrW-1:0]   dst_addr;
-    logic [HashW-1:0]   flow_hash;
-    logic [PktLenW-1:0] pkt_len;
-    logic               route_enable;
+    slot_t                slot;
+    logic [TagW-1:0]      tag;
+    family_e              family;
+    logic [VrfW-1:0]      vrf;
+    logic [AddrW-1:0]     dst_addr;
+    logic [HashW-1:0]     flow_hash;
+    logic [PktLenW-1:0]   pkt_len;
+    logic                 route_enable;
   } lookup_key_t;
 
   // Route lookup output at StageRouteOut
@@ -719,9 +719,9 @@ package uaru_pkg;
   typedef struct packed {
     slot_t                 slot;
     family_e               family;
-    logic                  enable;      // the profile's ACL enable for the key's family
-    logic [AclTableW-1:0]  table_id;    // the profile's table for the key's family
-    logic                  version;     // active version sampled at StageVersion
+    logic                  enable;    // the profile's ACL enable for the key's family
+    logic [AclTableW-1:0]  table_id;  // the profile's table for the key's family
+    logic                  version;   // active version sampled at StageVersion
     logic [AddrW-1:0]      src_addr;
     logic [AddrW-1:0]      dst_addr;
     logic [PortW-1:0]      src_port;
@@ -761,14 +761,14 @@ package uaru_pkg;
   // PROFILE
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [7:0]      port_class;    // 31:24
-    logic [5:0]      acl6_table;    // 23:18
-    logic            acl6_enable;   // 17
-    logic [5:0]      acl4_table;    // 16:11
-    logic            acl4_enable;   // 10
-    logic            route_enable;  // 9
-    logic            vrf_override;  // 8
-    logic [VrfW-1:0] vrf;           // 7:0
+    logic [7:0]   port_class;    // 31:24
+    logic [5:0]   acl6_table;    // 23:18
+    logic         acl6_enable;   // 17
+    logic [5:0]   acl4_table;    // 16:11
+    logic         acl4_enable;   // 10
+    logic         route_enable;  // 9
+    logic         vrf_override;  // 8
+    logic [VrfW-1:0] vrf;        // 7:0
   } profile_t;
 
   // ---------------------------------------------------------------------------
@@ -779,21 +779,21 @@ package uaru_pkg;
   localparam int unsigned BeatCountW = 4;
 
   typedef enum logic [7:0] {
-    OP_ROUTE_ADD    = 8'h01,
-    OP_ROUTE_DEL    = 8'h02,
-    OP_ROUTE_MOD    = 8'h03,
-    OP_NH_WRITE     = 8'h10,
-    OP_ECMP_GROUP   = 8'h11,
-    OP_ECMP_MEMBER  = 8'h12,
-    OP_ACL_NODE     = 8'h20,
-    OP_ACL_RULE     = 8'h21,
-    OP_ACL_ROOT     = 8'h22,
-    OP_ACL_SWITCH   = 8'h23,
-    OP_COUNTER_READ = 8'h30,
-    OP_MEM_READ     = 8'h40,
-    OP_MEM_WRITE    = 8'h41,
-    OP_MEM_INJECT   = 8'h42,
-    OP_SYNC         = 8'h50
+    OP_ROUTE_ADD      = 8'h01,
+    OP_ROUTE_DEL      = 8'h02,
+    OP_ROUTE_MOD      = 8'h03,
+    OP_NH_WRITE       = 8'h10,
+    OP_ECMP_GROUP     = 8'h11,
+    OP_ECMP_MEMBER    = 8'h12,
+    OP_ACL_NODE       = 8'h20,
+    OP_ACL_RULE       = 8'h21,
+    OP_ACL_ROOT       = 8'h22,
+    OP_ACL_SWITCH     = 8'h23,
+    OP_COUNTER_READ   = 8'h30,
+    OP_MEM_READ       = 8'h40,
+    OP_MEM_WRITE      = 8'h41,
+    OP_MEM_INJECT     = 8'h42,
+    OP_SYNC           = 8'h50
   } opcode_e;
 
   typedef enum logic [7:0] {
@@ -819,96 +819,96 @@ package uaru_pkg;
   // Whole command as handed to an executor. The payload is the header's
   // payload field followed by the later beats.
   typedef struct packed {
-    opcode_e                opcode;
-    logic [TagW-1:0]        tag;
-    logic [BeatCountW-1:0]  beats;
+    opcode_e               opcode;
+    logic [TagW-1:0]       tag;
+    logic [BeatCountW-1:0] beats;
     logic [CmdPayloadW-1:0] payload;
   } cmd_t;
 
   typedef struct packed {
     logic [CmdPayloadW-1:224] unused;
-    logic [AddrW-1:0]         prefix;       // 223:96
-    logic [95:42]             reserved_42;
-    route_res_t               result;       // 41:24
-    logic [VrfW-1:0]          vrf;          // 23:16
-    logic [6:0]               reserved_9;
-    family_e                  family;       // 8
-    logic [PrefixLenW-1:0]    length;       // 7:0
+    logic [AddrW-1:0]       prefix;     // 223:96
+    logic [95:42]           reserved_42;
+    route_res_t             result;     // 41:24
+    logic [VrfW-1:0]        vrf;        // 23:16
+    logic [6:0]             reserved_9;
+    family_e                family;     // 8
+    logic [PrefixLenW-1:0]  length;     // 7:0
   } cmd_route_t;
 
   typedef struct packed {
     logic [CmdPayloadW-1:48] unused;
-    logic [31:0]             word;    // 47:16
-    logic [15:0]             index;   // 15:0
+    logic [31:0]             word;   // 47:16
+    logic [15:0]             index;  // 15:0
   } cmd_table_write_t;
 
   typedef struct packed {
-    logic [CmdPayloadW-1:96] data;         // 607:96
+    logic [CmdPayloadW-1:96] data;        // 607:96
     logic [95:49]            reserved_49;
-    logic                    encode;       // 48, compute the check bits
-    logic [MaintCheckW-1:0]  check;        // 47:32
-    logic [MaintAddrW-1:0]   addr;         // 31:8
+    logic                    encode;      // 48, compute the check bits
+    logic [MaintCheckW-1:0]  check;       // 47:32
+    logic [MaintAddrW-1:0]   addr;        // 31:8
     logic [1:0]              reserved_6;
-    mem_id_e                 mem;          // 5:0
+    mem_id_e                 mem;         // 5:0
   } cmd_mem_t;
 
   // ACL_NODE: one word of cut level 2 to 9
   typedef struct packed {
     logic [CmdPayloadW-1:128] unused;
-    logic [AclNodeW-1:0]      node;         // 127:64
+    logic [AclNodeW-1:0]      node;          // 127:64
     logic [63:20]             reserved_20;
-    logic [AclNodeAddrW-1:0]  addr;         // 19:8
+    logic [AclNodeAddrW-1:0]  addr;          // 19:8
     logic [3:0]               reserved_4;
-    logic [3:0]               level;        // 3:0, 2 to 9
+    logic [3:0]               level;         // 3:0, 2 to 9
   } cmd_acl_node_t;
 
   // ACL_ROOT: root word {table, version}
   typedef struct packed {
     logic [CmdPayloadW-1:96+AclRootW] unused;
-    logic [AclRootW-1:0]              root;        // 186:96
-    logic [95:9]                      reserved_9;
-    logic                             version;     // 8
-    logic [1:0]                       reserved_6;
-    logic [AclTableW-1:0]             table_id;    // 5:0
+    logic [AclRootW-1:0]      root;         // 186:96
+    logic [95:9]              reserved_9;
+    logic                     version;      // 8
+    logic [1:0]               reserved_6;
+    logic [AclTableW-1:0]     table_id;     // 5:0
   } cmd_acl_root_t;
 
   // ACL_RULE: one lane word. The family selects the format checks.
   typedef struct packed {
-    logic [AclLaneWordW-1:0] word;         // 607:96
-    logic [95:25]            reserved_25;
-    family_e                 family;       // 24
-    logic [23:19]            reserved_19;
-    logic [AclRowW-1:0]      row;          // 18:8
-    logic [4:0]              reserved_3;
-    logic [AclLaneW-1:0]     lane;         // 2:0
+    logic [AclLaneWordW-1:0]  word;         // 607:96
+    logic [95:25]             reserved_25;
+    family_e                  family;       // 24
+    logic [23:19]             reserved_19;
+    logic [AclRowW-1:0]       row;          // 18:8
+    logic [4:0]               reserved_3;
+    logic [AclLaneW-1:0]      lane;         // 2:0
   } cmd_acl_rule_t;
 
   // ACL_SWITCH
   typedef struct packed {
-    logic [CmdPayloadW-1:6] unused;
-    logic [AclTableW-1:0]   table_id;  // 5:0
+    logic [CmdPayloadW-1:6]   unused;
+    logic [AclTableW-1:0]     table_id;     // 5:0
   } cmd_acl_switch_t;
 
   // COUNTER_READ
   typedef struct packed {
-    logic [CmdPayloadW-1:33] unused;
-    logic                    clear;       // 32
-    logic [MaintAddrW-1:0]   index;       // 31:8
-    logic [1:0]              reserved_6;
-    mem_id_e                 mem;         // 5:0, rule or next-hop counters
+    logic [CmdPayloadW-1:33]  unused;
+    logic                     clear;        // 32
+    logic [MaintAddrW-1:0]    index;        // 31:8
+    logic [1:0]               reserved_6;
+    mem_id_e                  mem;          // 5:0, rule or next-hop counters
   } cmd_counter_t;
 
   // MEM_INJECT. Bit i below the word's data width is data bit i, above it
   // check bit i - width.
   typedef struct packed {
-    logic [CmdPayloadW-1:58] unused;
-    logic [9:0]              bit_b;        // 57:48
-    logic                    two_bits;     // 47, flip bit_b too
-    logic [4:0]              reserved_42;
-    logic [9:0]              bit_a;        // 41:32
-    logic [MaintAddrW-1:0]   addr;         // 31:8
-    logic [1:0]              reserved_6;
-    mem_id_e                 mem;          // 5:0
+    logic [CmdPayloadW-1:58]  unused;
+    logic [9:0]               bit_b;        // 57:48
+    logic                     two_bits;     // 47, flip bit_b too
+    logic [4:0]               reserved_42;
+    logic [9:0]               bit_a;        // 41:32
+    logic [MaintAddrW-1:0]    addr;         // 31:8
+    logic [1:0]               reserved_6;
+    mem_id_e                  mem;          // 5:0
   } cmd_inject_t;
 
   localparam int unsigned CplDataW = 32;
@@ -957,16 +957,13 @@ package uaru_pkg;
       MEM_ECMP_GROUP: return EcmpGroupDepth;
       MEM_ECMP_MEMBER: return EcmpMemberDepth;
       MEM_HOST_SLOT0, MEM_HOST_SLOT1, MEM_HOST_SLOT2, MEM_HOST_SLOT3, MEM_HOST_SLOT4,
-      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7:
-      return HostBuckets;
+      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7: return HostBuckets;
       MEM_LP_GOLDEN, MEM_LP_ARRAY: return LongPrefixEntries;
       MEM_ACL_ROOT: return AclRootDepth;
       MEM_ACL_L2, MEM_ACL_L3, MEM_ACL_L4, MEM_ACL_L5, MEM_ACL_L6, MEM_ACL_L7, MEM_ACL_L8,
-      MEM_ACL_L9:
-      return AclNodeDepth;
+      MEM_ACL_L9: return AclNodeDepth;
       MEM_ACL_LANE0, MEM_ACL_LANE1, MEM_ACL_LANE2, MEM_ACL_LANE3, MEM_ACL_LANE4, MEM_ACL_LANE5,
-      MEM_ACL_LANE6, MEM_ACL_LANE7:
-      return AclRows;
+      MEM_ACL_LANE6, MEM_ACL_LANE7: return AclRows;
       MEM_RULE_COUNTER: return RuleCounterDepth;
       MEM_NH_COUNTER: return NhCounterDepth;
       default: return 0;
@@ -977,23 +974,19 @@ package uaru_pkg;
     case (mem)
       MEM_TRIE_L1: return TrieRootW;
       MEM_TRIE_L2, MEM_TRIE_L3, MEM_TRIE_L4, MEM_TRIE_L5, MEM_TRIE_L6, MEM_TRIE_L7,
-      MEM_TRIE_L8, MEM_TRIE_L9, MEM_TRIE_L10, MEM_TRIE_L11:
-      return TrieNodeW;
+      MEM_TRIE_L8, MEM_TRIE_L9, MEM_TRIE_L10, MEM_TRIE_L11: return TrieNodeW;
       MEM_ROUTE_RESULT: return ResultWordW;
       MEM_NEXT_HOP: return NextHopW;
       MEM_ECMP_GROUP: return EcmpGroupW;
       MEM_ECMP_MEMBER: return EcmpMemberW;
       MEM_HOST_SLOT0, MEM_HOST_SLOT1, MEM_HOST_SLOT2, MEM_HOST_SLOT3, MEM_HOST_SLOT4,
-      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7:
-      return HostSlotW;
+      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7: return HostSlotW;
       MEM_LP_GOLDEN, MEM_LP_ARRAY: return LongPrefixW;
       MEM_ACL_ROOT: return AclRootW;
       MEM_ACL_L2, MEM_ACL_L3, MEM_ACL_L4, MEM_ACL_L5, MEM_ACL_L6, MEM_ACL_L7, MEM_ACL_L8,
-      MEM_ACL_L9:
-      return AclNodeW;
+      MEM_ACL_L9: return AclNodeW;
       MEM_ACL_LANE0, MEM_ACL_LANE1, MEM_ACL_LANE2, MEM_ACL_LANE3, MEM_ACL_LANE4, MEM_ACL_LANE5,
-      MEM_ACL_LANE6, MEM_ACL_LANE7:
-      return AclLaneWordW;
+      MEM_ACL_LANE6, MEM_ACL_LANE7: return AclLaneWordW;
       MEM_RULE_COUNTER, MEM_NH_COUNTER: return CounterWordW;
       default: return 0;
     endcase
@@ -1017,8 +1010,7 @@ package uaru_pkg;
       MEM_ECMP_MEMBER: return StageEcmpMember;
       MEM_NEXT_HOP: return StageNextHop;
       MEM_HOST_SLOT0, MEM_HOST_SLOT1, MEM_HOST_SLOT2, MEM_HOST_SLOT3, MEM_HOST_SLOT4,
-      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7:
-      return StageHostBucket;
+      MEM_HOST_SLOT5, MEM_HOST_SLOT6, MEM_HOST_SLOT7: return StageHostBucket;
       MEM_LP_GOLDEN, MEM_LP_ARRAY: return StageLongPrefix;
       MEM_ACL_ROOT: return acl_level_stage(1);
       MEM_ACL_L2: return acl_level_stage(2);
@@ -1030,8 +1022,7 @@ package uaru_pkg;
       MEM_ACL_L8: return acl_level_stage(8);
       MEM_ACL_L9: return acl_level_stage(9);
       MEM_ACL_LANE0, MEM_ACL_LANE1, MEM_ACL_LANE2, MEM_ACL_LANE3, MEM_ACL_LANE4, MEM_ACL_LANE5,
-      MEM_ACL_LANE6, MEM_ACL_LANE7:
-      return StageAclLane + 1;
+      MEM_ACL_LANE6, MEM_ACL_LANE7: return StageAclLane + 1;
       MEM_RULE_COUNTER, MEM_NH_COUNTER: return StageCounter;
       MEM_ACL_VERSION: return StageVersion;
       default: return 0;
@@ -1119,6 +1110,8 @@ package uaru_pkg;
   localparam logic [7:0] BucketBudgetDefault = 8'd64;
   localparam logic [15:0] ScrubIntervalDefault = 16'd64;
 
-  typedef struct packed {logic [31:0] value;} alloc_free_t;
+  typedef struct packed {
+    logic [31:0] value;
+  } alloc_free_t;
 
 endpackage

@@ -115,8 +115,8 @@ file unchanged, so the runs on b162fbf, ffb0c03 and 4e70085 read the current log
 | Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 36 of the 38 layout units passed (commits ffb0c03, b162fbf and earlier ones whose unit RTL is the current RTL), worst setup +220.9 ps (`uaru_acl_walk_level.l8` at WC), worst hold +3.3 ps (`uaru_ecc_ram.trie_l4` at BC), no DRC violation; two have not passed (see Known issues) | `make pnr PNR_UNITS=...` |
 | Control outputs after reset from X, small netlist in Icarus | every one known | every one known in all 200 cycles (netlist of commit b162fbf, 711,185 cells) | `make pnr` (the step before `make gate`) |
 | One top-level test on the small netlist in Icarus | passes | passed (netlist of commit b162fbf), in 22 minutes | `make gate` |
-| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | COVERAGE_FIGURES | `make coverage` (in `.ci/run`) |
-| Cover points of the verification plan | every one hit | COVER_FIGURES | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,113 of 1,118) and 98.4 % branch (1,459 of 1,482) over 252 simulations of the 351 tests of commit 5d5ef1b (348 passed, 3 strict expected failures); lowest unit the scrubber at 95.6 % line and 89.5 % branch | `make coverage` (in `.ci/run`) |
+| Cover points of the verification plan | every one hit | 60 of 60 (commit 5d5ef1b) | `make coverage` (in `.ci/run`) |
 | CI wall time on 8 cores, clean clone | about 30 min | CI8_FIGURES | `.ci/run` |
 | CI wall time on 2 cores, clean clone | below 120 min | 3,797 s (63.3 min) for commit cc058d5 (330 tests) under `taskset -c 0,1` with an empty HOME and nothing else on the machine, 7,445 s of CPU time, 13.2 GB peak | `taskset -c 0,1 .ci/run` |
 
@@ -202,4 +202,6 @@ figures are in Synthesis and timing, which also says what has not been run.
   the host hash, the valid-bit delay lines, the read select of the two SRAM wrappers, the ACL key
   fields of the intake). None changes behaviour, and they are left for a change that synthesizes
   and lays out the units again. The files that Verible would still reformat were reformatted, with
-  the token text of every file unchanged.
+  the token text of every file unchanged, except the package. Its reformatted text, with the same
+  tokens, made the PDR run of mutant M36's equivalence proof take over 25 minutes instead of about
+  3, so the package keeps its former layout.
