@@ -118,7 +118,7 @@ file unchanged, so the runs on b162fbf, ffb0c03 and 4e70085 read the current log
 | Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,113 of 1,118) and 98.4 % branch (1,459 of 1,482) over 252 simulations of the 351 tests of commit 5d5ef1b (348 passed, 3 strict expected failures); lowest unit the scrubber at 95.6 % line and 89.5 % branch | `make coverage` (in `.ci/run`) |
 | Cover points of the verification plan | every one hit | 60 of 60 (commit 5d5ef1b) | `make coverage` (in `.ci/run`) |
 | CI wall time on 8 cores, clean clone | about 30 min | 1,121 s (18.7 min) for a clean-clone `.ci/run` of commit 167e607 with an empty HOME, 13.2 GB peak. A clean-clone run of commit 5d5ef1b (351 tests), beside no other long job, passed the suite on the coverage builds in 1,496 s, lint, elab, all 12 proofs and 36 of the 37 mutant rows in about 35 min. The proof of M36 ran on past 25 minutes there, because of a reformat of the package that has since been undone (the proof then took 3.3 min) | `.ci/run` |
-| CI wall time on 2 cores, clean clone | below 120 min | 3,797 s (63.3 min) for commit cc058d5 (330 tests) under `taskset -c 0,1` with an empty HOME and nothing else on the machine, 7,445 s of CPU time, 13.2 GB peak | `taskset -c 0,1 .ci/run` |
+| CI wall time on 2 cores, clean clone | below 120 min | 3,797 s (63.3 min) for commit cc058d5 (330 tests) under `taskset -c 0,1` with an empty HOME and nothing else on the machine, 7,445 s of CPU time, 13.2 GB peak. Not measured on the current suite of 352 tests, whose coverage run took 5,974 s of CPU time against 5,063 s then | `taskset -c 0,1 .ci/run` |
 
 The host table figures count clocks from the route engine's acceptance of a ROUTE_ADD to its done
 pulse, in the engine's own testbench, whose emulated fabric gives one bubble in eight clocks while a
