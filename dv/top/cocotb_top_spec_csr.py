@@ -4,7 +4,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv
 from pin_access import EdgeLog, PinCsr
-from review_support import ALLOCATORS, AimedKeys, Traffic, alloc_free, double_error, errlog_entry, find_trie_node, ipv4, key_to, read_word
+from review_support import ALLOCATORS, AimedKeys, Traffic, alloc_free, double_error, errlog_entry, find_trie_node, ipv4, key_to, read_word, single_bit_syndrome
 from uaru_model import malformed, mem_inject, mem_read, mem_write, route_del, secded, sync
 from uaru_model.consts import (
     CSR_ALLOC_FREE_BASE,
@@ -118,14 +118,6 @@ async def command_reads(env, words):
     """One MEM_READ per (memory, address), each completing OK."""
     records = await env.run_commands([mem_read(mem, addr, tag=0x700 + n) for n, (mem, addr) in enumerate(words)])
     assert all(record.completion.status == ST_OK for record in records)
-
-
-def single_syndrome(mem, bit):
-    """Syndrome of a clean zero word with codeword bit bit flipped as MEM_INJECT numbers it."""
-    width = mem_data_bits(mem)
-    if bit < width:
-        return word_syndrome(1 << bit, 0, width)
-    return word_syndrome(0, 1 << (bit - width), width)
 
 
 # RESET VALUES AND FIELD WIDTHS
@@ -244,10 +236,10 @@ async def csr_errlog_merge_newest(dut):
     width = mem_data_bits(MEM_NEXT_HOP)
     want_uncorrectable = [(*u, word_syndrome(0x5A5A ^ 0b11, secded.encode(0x5A5A, width), width), 1, SOURCE_COMMAND, 2)]
     want_corrected = [
-        (*a, single_syndrome(MEM_NEXT_HOP, 3), 0, SOURCE_COMMAND, 1),
-        (*b, single_syndrome(MEM_NEXT_HOP, 5), 0, SOURCE_COMMAND, 1),
-        (*a, single_syndrome(MEM_NEXT_HOP, 3), 0, SOURCE_COMMAND, 4),
-        (*m, single_syndrome(MEM_ECMP_MEMBER, 9), 0, SOURCE_COMMAND, 2),
+        (*a, single_bit_syndrome(MEM_NEXT_HOP, 3), 0, SOURCE_COMMAND, 1),
+        (*b, single_bit_syndrome(MEM_NEXT_HOP, 5), 0, SOURCE_COMMAND, 1),
+        (*a, single_bit_syndrome(MEM_NEXT_HOP, 3), 0, SOURCE_COMMAND, 4),
+        (*m, single_bit_syndrome(MEM_ECMP_MEMBER, 9), 0, SOURCE_COMMAND, 2),
     ]
     assert await env.csr_read(CSR_ECC_CORRECTED) == 8
     assert await env.csr_read(CSR_ECC_UNCORRECTABLE) == 2
@@ -286,7 +278,7 @@ async def csr_errlog_corrected_full(dut):
     assert await env.csr_read(CSR_IRQ_STATUS) == IRQ_CORRECTED | IRQ_UNCORRECTABLE | IRQ_OVERFLOW
 
     entries = await pop_all(env)
-    want = [(*word, single_syndrome(MEM_NEXT_HOP, bit), 0, SOURCE_COMMAND, 1) for word, bit in zip(words[:16], bits[:16])]
+    want = [(*word, single_bit_syndrome(MEM_NEXT_HOP, bit), 0, SOURCE_COMMAND, 1) for word, bit in zip(words[:16], bits[:16])]
     assert entries[1:] == want, f"corrected log\n{entries[1:]}\nexpected\n{want}"
     assert await env.csr_read(CSR_ERRLOG_STATUS) == CORRECTED_OVERFLOW, "pops cleared the corrected overflow flag"
     assert await env.csr_write(CSR_CONTROL, 1) == OKAY
@@ -296,7 +288,7 @@ async def csr_errlog_corrected_full(dut):
 
     # The log takes entries again after the clear
     await command_reads(env, [words[19]])
-    assert await pop_all(env) == [(*words[19], single_syndrome(MEM_NEXT_HOP, bits[19]), 0, SOURCE_COMMAND, 1)]
+    assert await pop_all(env) == [(*words[19], single_bit_syndrome(MEM_NEXT_HOP, bits[19]), 0, SOURCE_COMMAND, 1)]
     await finish(env)
 
 
@@ -312,7 +304,7 @@ async def csr_errlog_snapshot_rules(dut):
     await loader.next_hops({index: random_next_hop(env.rng) for index in range(1, 10)})
     a = (MEM_NEXT_HOP, 6)
     await loader.run([mem_inject(*a, 13)])
-    syndrome = single_syndrome(MEM_NEXT_HOP, 13)
+    syndrome = single_bit_syndrome(MEM_NEXT_HOP, 13)
 
     # Snapshot of empty logs
     assert await env.csr_read(CSR_ERRLOG_ENTRY0) == 0
@@ -369,7 +361,7 @@ async def csr_errlog_repeat_saturates(dut):
     await env.drain(limit=100_000)
     assert await env.csr_read(CSR_ECC_CORRECTED) == keys
     entries = await pop_all(env)
-    assert entries == [(MEM_NEXT_HOP, 2, single_syndrome(MEM_NEXT_HOP, 17), 0, SOURCE_KEY, REPEAT_MAX)], f"log {entries}"
+    assert entries == [(MEM_NEXT_HOP, 2, single_bit_syndrome(MEM_NEXT_HOP, 17), 0, SOURCE_KEY, REPEAT_MAX)], f"log {entries}"
     await finish(env)
 
 

@@ -24,7 +24,16 @@ from builder import (
     random_prefix,
 )
 from env import UaruEnv, ready_bursts, ready_random
-from review_support import child_address, errlog_entry, hold_pattern, internal_bit, key_to, node_fields, stride_value
+from review_support import (
+    child_address,
+    errlog_entry,
+    hold_pattern,
+    internal_bit,
+    key_to,
+    node_fields,
+    single_bit_syndrome,
+    stride_value,
+)
 from uaru_model import (
     acl_switch,
     host_buckets,
@@ -141,16 +150,6 @@ def stress_profiles():
         profile_word(acl4_enable=1, acl4_table=3, acl6_enable=1, acl6_table=2),
         profile_word(acl6_enable=1, acl6_table=1),
     ]
-
-
-def single_bit_syndrome(mem, bit):
-    """Syndrome of codeword bit bit flipped alone, which SECDED makes independent of the data."""
-    width = mem_data_bits(mem)
-    data = 1 << bit if bit < width else 0
-    check = 1 << (bit - width) if bit >= width else 0
-    syndrome, corrected = secded.decode(data, check, width)[1:3]
-    assert corrected, f"bit {bit} of memory {mem} is not a correctable position"
-    return syndrome
 
 
 class Planted:

@@ -110,6 +110,17 @@ def double_error(mem, addr, data):
     return mem_write(mem, addr, data ^ 0b11, check=secded.encode(data, mem_data_bits(mem)), encode=False)
 
 
+def single_bit_syndrome(mem, bit):
+    """Syndrome of codeword bit bit flipped alone, as MEM_INJECT numbers it, which SECDED makes
+    independent of the data."""
+    width = mem_data_bits(mem)
+    data = 1 << bit if bit < width else 0
+    check = 1 << (bit - width) if bit >= width else 0
+    syndrome, corrected = secded.decode(data, check, width)[1:3]
+    assert corrected, f"bit {bit} of memory {mem} is not a correctable position"
+    return syndrome
+
+
 def flip_bits(value, positions):
     for position in positions:
         value ^= 1 << position
