@@ -7,5 +7,6 @@
 -f rtl/sva_acl.f
 -f rtl/sva_acl_leaf.f
 rtl/sva/uaru_result_path_sva.sv
+rtl/sva/uaru_maint_rsp_sva.sv
 -f rtl/sva_scrub.f
 -f rtl/sva_stats.f

@@ -23,6 +23,25 @@ module uaru_maint_arbiter
 
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned CounterRspAfterDone = 6;  // counter bank, done to response
+  localparam int unsigned RamRspAfterHead = 3;  // any other memory, head up to response at the least
+  localparam int unsigned RspHoldCycles = CounterRspAfterDone - RamRspAfterHead;
+  localparam int unsigned RspHoldW = $clog2(RspHoldCycles + 1);
+
+  // INJECT HOLD
+  // From the post of an inject's raw read until the post of its write only the
+  // inject is granted. A long-prefix repair is started by keys, so neither the
+  // one-command rule nor the scrubber's hold-off keeps it out of that window.
+  logic                    inject_open_q;
+  logic [NumRequester-1:0] req_eligible;
+
+  always_comb begin
+    req_eligible = req_fabric_valid;
+    if (inject_open_q) begin
+      req_eligible = '0;
+      req_eligible[REQ_INJECT] = req_fabric_valid[REQ_INJECT];
+    end
+  end
 
   // POSTING
   // Fixed priority, lowest requester index first
@@ -36,7 +55,7 @@ module uaru_maint_arbiter
     grant = '0;
     post_req = '0;
     for (int unsigned i = 0; i < NumRequester; i++) begin
-      if (req_fabric_valid[i] && (grant == '0)) begin
+      if (req_eligible[i] && (grant == '0)) begin
         grant[i] = 1'b1;
         post_req = req_fabric_req[i];
       end
@@ -45,6 +64,20 @@ module uaru_maint_arbiter
 
   assign post_valid = (grant != '0) && !queue_full;
   assign fabric_req_ready = queue_full ? '0 : grant;
+
+  logic inject_read_post;
+  logic inject_write_post;
+
+  assign inject_read_post  = post_valid && (post_req.requester == REQ_INJECT) && !post_req.write;
+  assign inject_write_post = post_valid && (post_req.requester == REQ_INJECT) && post_req.write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_open_q <= 1'b0;
+    end else if (inject_read_post || inject_write_post) begin
+      inject_open_q <= inject_read_post;
+    end
+  end
 
   // HEAD PERFORMED
   logic                        head_valid;
@@ -144,7 +177,34 @@ module uaru_maint_arbiter
     end
   end
 
-  assign fabric_ram_head.valid = head_valid;
+  // RESPONSE SPACING
+  // The read responses of all memories are merged by OR. A counter bank answers
+  // six cycles after its done and every other memory at least three cycles after
+  // it first sees a head, so after a counter read the head of a read of another
+  // memory is kept hidden for three cycles. Counter reads and writes go on, so
+  // back-to-back counter scrub words keep their pace.
+  logic                counter_read_done;
+  logic                head_rsp_read;
+  logic                head_hidden;
+  logic [RspHoldW-1:0] rsp_hold_q;
+
+  assign counter_read_done = ram_fabric_done.valid && mem_is_counter(
+      head_req.mem
+  ) && !head_req.write;
+  assign head_rsp_read = !head_req.write && !mem_is_counter(
+      head_req.mem
+  ) && (head_req.mem != MEM_BARRIER);
+  assign head_hidden = (rsp_hold_q != '0) && head_rsp_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_hold_q <= '0;
+    end else if (counter_read_done || (rsp_hold_q != '0)) begin
+      rsp_hold_q <= counter_read_done ? RspHoldW'(RspHoldCycles) : rsp_hold_q - 1'b1;
+    end
+  end
+
+  assign fabric_ram_head.valid = head_valid && !head_hidden;
   assign fabric_ram_head.min_seq = min_seq;
   assign fabric_ram_head.req = head_req;
 

@@ -18,7 +18,8 @@ module uaru_maint_arbiter_sva
     input logic                           head_performed,
     input logic        [  BubbleSeqW-1:0] done_seq,
     input logic                           post_valid,
-    input logic        [             2:0] queue_count
+    input logic        [             2:0] queue_count,
+    input logic                           inject_open_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -119,6 +120,16 @@ module uaru_maint_arbiter_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fabric_req_ready));
 
+  // INJECT HOLD
+  // Nothing but the inject is taken between its read and its write
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inject_open_q |-> (fabric_req_ready & ~(NumRequester'(1) << REQ_INJECT)) == '0);
+
+  // RESPONSE SPACING
+  // A head once shown to the memories stays shown until it is performed
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fabric_ram_head.valid && !head_performed |=> fabric_ram_head.valid);
+
 endmodule
 
 bind uaru_maint_arbiter uaru_maint_arbiter_sva u_uaru_maint_arbiter_sva (
@@ -135,5 +146,6 @@ bind uaru_maint_arbiter uaru_maint_arbiter_sva u_uaru_maint_arbiter_sva (
     .head_performed       (head_performed),
     .done_seq             (done_seq),
     .post_valid           (post_valid),
-    .queue_count          (queue_count)
+    .queue_count          (queue_count),
+    .inject_open_q        (inject_open_q)
 );
