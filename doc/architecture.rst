@@ -130,13 +130,17 @@ every cycle without a key is a bubble already. A scrub force is held until the n
 then takes that slot like a command bubble, and the intake counts it as a bubble that took a key
 slot. A force that arrives while a forced bubble is already due is served by that bubble.
 
-Executors (the host table writer, the route engine, and later the ACL writer, counters and scrubber)
-post requests to one queue in the fabric in posting order. The queue's head and ``min_seq``, the
-sequence number of the bubble that performed the previous access, go to every unit. A memory performs
-the head when it names that memory and the slot in the memory's access stage is a bubble no older than
-``min_seq``. The memory reports the access from a register in the next cycle, in which the fabric
-removes the head and ``min_seq`` takes the performing bubble's number. The fabric treats its own
-barriers the same way.
+Executors post requests to one queue in the fabric (``uaru_maint_arbiter``), which keeps them in
+posting order. It takes at most one request per cycle, at fixed priority in this order: the host
+table writer (REQ_HOST), the route engine (REQ_ROUTE), the ACL executor (REQ_ACL), the COUNTER_READ
+executor (REQ_STATS), the MEM_INJECT executor (REQ_INJECT), the long-prefix repair (REQ_REPAIR) and
+the scrubber (REQ_SCRUB). From the post of a MEM_INJECT raw read until the post of its raw write it
+takes only REQ_INJECT, so no other requester can post between them. The queue's head and
+``min_seq``, the sequence number of the bubble that performed the previous access, go to every unit.
+A memory performs the head when it names that memory and the slot in the memory's access stage is a
+bubble no older than ``min_seq``. The memory reports the access from a register in the next cycle,
+in which the fabric removes the head and ``min_seq`` takes the performing bubble's number. The
+fabric treats its own barriers the same way.
 
 The perform decision is taken one cycle ahead of the access, from the slot one stage before the
 access stage (``slot_sm1`` of ``uaru_ecc_ram``), and registered. The enable, write enable, address
@@ -174,6 +178,13 @@ in the memory's access stage, with keys ahead of it already read and keys behind
 
 Commands run one at a time. The next command may post while the previous one waits for its bubble to
 retire, because the queue keeps their accesses in order.
+
+Read responses return on one bus, the OR of the response registers of all memories, so two
+responses must never fall in one cycle, or neither requester would recognise its own. A counter bank
+answers six cycles after its done, and every other memory at least three cycles after it first sees
+a head. After the done of a counter read, the arbiter therefore hides from the memories, for three
+cycles, a head that is a read of any other memory. Counter reads and writes of any memory are not
+held, so consecutive counter scrub words keep their pace.
 
 Tables
 ------
@@ -691,18 +702,22 @@ when ``SCRUB_TIMER`` runs out. The intake already sends every idle cycle as a bu
 only the force, which it treats like a phase-7 bubble in the next cycle.
 
 The write-back of a corrected word is dropped if any other requester posted after the scrub read,
-which the scrubber sees on the ready vector of the arbiter. MEM_INJECT relies on this: its raw read
-and raw write are posted while the command executes, when the scrubber posts nothing, so no write
-from anyone can fall between them. The bound checker on the arbiter asserts both orders, and the
-checker on the scrubber asserts that every offer is taken in its own cycle.
+which the scrubber sees on the ready vector of the arbiter. A MEM_INJECT does not rest on this rule.
+Its raw read and raw write are kept together by the arbiter, which takes only REQ_INJECT between
+their posts (see Maintenance bubbles and ordered accesses). The one-command rule and the scrubber's
+hold-off alone would keep commands and the scrubber out of that window, but not a long-prefix
+repair, which keys start. Bound checkers on the arbiter assert the orders of write-backs and injects
+and the inject window, and the checker on the scrubber asserts that every offer is taken in its own
+cycle.
 
-The top level of this build lists the built memories in ``ScrubMemories`` and the requesters whose
-offers hold the scrubber back in ``req_scrub_other_valid``. Both must grow as the other units land.
+The scrubber walks the memory ids that ``built_mem_mask`` of the package marks, and the top level
+ORs the offers of every other requester into ``req_scrub_other_valid``.
 
 The error log takes one event port per memory, 44 in all. It picks the lowest valid port of each type
 and counts the events in two registered steps, first within groups of eight ports and then across the
-six groups, so no stage selects among all 44. An event reaches its log and the counters two cycles
-after the memory reports it.
+six groups, so no stage selects among all 44. An event reaches its log and the counters in the same
+cycle, two cycles after the memory reports it. The log's interrupt pulses leave it from flops, so
+IRQ_STATUS takes the event one cycle after the log and the counters.
 
 Host and long-prefix tables
 ---------------------------

@@ -459,7 +459,9 @@ Command checks
 Each opcode has the fixed beat count of the table. A command whose ``beats`` field differs from it,
 whose ``tlast`` does not arrive on exactly that beat, or whose opcode is unknown completes with
 BAD_COMMAND. The block then discards beats up to and including the next ``tlast`` and takes the beat
-after it as a new header. Other BAD_COMMAND cases:
+after it as a new header. Commands are framed by ``tlast`` alone, so a command runs from its header
+to the first beat with ``tlast``, the header's own ``tlast`` included, and COMMANDS counts the beats
+accepted with ``tlast``. Other BAD_COMMAND cases:
 
 - ROUTE_*: an IPv4 length above 32, an IPv6 length above 128, or a route result that is not valid
   (ROUTE_ADD and ROUTE_MOD). A valid route result is defined in Pointers beyond a table.
@@ -487,7 +489,8 @@ Command semantics
      - Adds the prefix with its route result to the VRF and family. EXISTS if the prefix is present
        (the table is unchanged). OUT_OF_MEMORY if a trie bank or the result memory has no block for
        it, and TABLE_FULL if the host table search or the long-prefix table finds no room (the
-       table is unchanged in both cases).
+       table is unchanged in both cases). Whether a trie insert finds its blocks depends on the
+       fragmentation of the allocators, which is not specified.
    * - ROUTE_DEL
      - Removes the prefix. NOT_FOUND if it is absent. A delete never completes with OUT_OF_MEMORY
        or TABLE_FULL.
@@ -559,7 +562,8 @@ Ordering and visibility
 
 Commands execute one at a time in arrival order, and their completions leave in the same order. A
 command starts only when the previous one has finished and a place for its completion is reserved,
-so a stalled completion port holds ``s_cmd_axis_tready`` low and no completion is ever lost.
+so a stalled completion port holds ``s_cmd_axis_tready`` low and no completion is ever lost. A
+command has finished when ``STATUS.CMD_BUSY`` clears, which can be before its completion leaves.
 
 The block holds one whole command ahead of the running one. ``s_cmd_axis_tready`` is low in the
 cycle after each last beat and stays low until that command starts. It does not depend otherwise on
@@ -645,7 +649,7 @@ The other places where requests meet are given with their units:
 - A long-prefix repair against a route command, MEM_WRITE or MEM_INJECT of the same entry (see
   Errors and repair).
 - A scrub write-back against any other write to the same word, and MEM_INJECT against the scrubber
-  (see Write-back and the drop rule, and MEM_INJECT).
+  and a long-prefix repair (see Write-back and the drop rule, and MEM_INJECT).
 - Commands against a running command and a stalled completion port (see the start of this
   section).
 - A CSR write against a read of the same register, an interrupt event against a W1C write of its
@@ -863,7 +867,8 @@ Registers
      - STATUS
      - RO
      - 0
-     - [0] INIT_DONE, [1] CMD_BUSY (a command executes), [2] CPL_STALLED (a completion waits on the port)
+     - [0] INIT_DONE, [1] CMD_BUSY (a command executes), [2] CPL_STALLED (``m_cpl_axis_tvalid``
+       high and ``m_cpl_axis_tready`` low in the cycle of the read's AR handshake)
    * - 0x010
      - INIT_PROGRESS
      - RO
@@ -909,7 +914,8 @@ Registers
      - BUBBLES
      - RO
      - 0
-     - Key slots taken by maintenance bubbles
+     - Cycles in which the intake forces a maintenance bubble, also when the outstanding limit
+       holds ``s_key_axis_tready`` low in that cycle. Idle cycles are not counted
    * - 0x044
      - COMMANDS
      - RO
@@ -1009,7 +1015,7 @@ Registers
      - 0x00000200
      - Profile of ingress class c, see below
 
-Counters wrap unless marked saturating. COMMANDS counts malformed commands too. IRQ_STATUS bit 3
+Counters wrap unless marked saturating. IRQ_STATUS bit 3
 is set when the last beat of a BAD_COMMAND completion is handed over. A bubble takes its key slot in
 a cycle in which ``s_key_axis_tready`` is low.
 
@@ -1073,11 +1079,11 @@ first to see the bit set. A write that takes effect before that cycle applies to
 write that takes effect in that cycle or while the command executes applies from the next command
 on, even when that command was accepted before the write.
 
-An access to an unmapped offset returns SLVERR. A write to a read-only register is ignored and
-returns OKAY. A read of CONTROL or ERRLOG_POP returns 0 with OKAY and has no effect. Byte strobes
-are honoured. Only the bytes whose strobe is set are written, so a write to IRQ_STATUS, CONTROL or
-ERRLOG_POP with ``wstrb[0]`` clear changes nothing. A write to ERRLOG_POP with ``wstrb[0]`` set pops
-whatever its data.
+An access to an unmapped offset returns SLVERR. Address bits 1:0 are ignored. A write to a read-only
+register is ignored and returns OKAY. A read of CONTROL or ERRLOG_POP returns 0 with OKAY and has no
+effect. Byte strobes are honoured. Only the bytes whose strobe is set are written, so a write to
+IRQ_STATUS, CONTROL or ERRLOG_POP with ``wstrb[0]`` clear changes nothing. A write to ERRLOG_POP
+with ``wstrb[0]`` set pops whatever its data.
 
 .. list-table:: PROFILE fields
    :header-rows: 1
@@ -1112,10 +1118,16 @@ logged. Keys compared with the long-prefix array are the exception. Each raises 
 for the lowest broken entry, so these errors count keys rather than entries (see Long-prefix table,
 Errors and repair).
 
+An error reaches its log and is counted in ECC_CORRECTED or ECC_UNCORRECTABLE in the same cycle,
+and it sets its IRQ_STATUS bit one cycle later. The pop and clear rules below refer to that first
+cycle. A read whose AR handshake falls in it already finds the error in the log and the counter,
+and a read of IRQ_STATUS finds its bit from the next cycle on.
+
 There are two logs of 16 entries, one for uncorrectable and one for corrected errors, so a
 stream of corrected errors never hides an uncorrectable one. A new entry has a repeat count of 1.
 An error with the same memory and address as the newest entry of its log only increments that
-entry's repeat count. An error that finds its log full is counted and sets the log's overflow flag.
+entry's repeat count, also when the log is full. Any other error that finds its log full is counted
+and sets the log's overflow flag.
 
 The entry shown is the uncorrectable log's head if that log holds any entry, else the corrected
 log's head, and it is 0 while both logs are empty. ERRLOG_ENTRY0 returns bits 31:0 of the entry
@@ -1245,11 +1257,12 @@ own bucket that the last move emptied. That last write is the commit. Every writ
 slot, and a route that moves stays findable by every key throughout (see the update protocol
 note).
 
-An uncorrectable read aborts the command with ECC_ERROR. An abort in the key's buckets or in the
-search writes nothing. An abort on the read of a route to be moved, after one or more moves, clears
-the old slot of the last moved route with an ordered write before the completion. The table then
-holds every route it held before the command exactly once, and the routes already moved sit in
-their new slots.
+An uncorrectable read aborts the command with ECC_ERROR. Whether the command's slot reads after the
+uncorrectable one are made, and their errors counted and logged, is free. An abort in the key's
+buckets or in the search writes nothing. An abort on the read of a route to be moved, after one or
+more moves, clears the old slot of the last moved route with an ordered write before the completion.
+The table then holds every route it held before the command exactly once, and the routes already
+moved sit in their new slots.
 
 HOST_ROUTES counts the routes added less the routes deleted by commands, and CUCKOO_MOVES counts
 every move write since reset, including the move before an abort. Both wrap.
@@ -1298,6 +1311,20 @@ requests maintenance bubbles until both are posted, so the repair gets a bubble 
 rate. One entry is repaired at a time, and errors seen during a repair are logged only. The repair
 uses requester 5 of the maintenance queue, and its accesses carry no commit and are not reported to
 the host.
+
+Every IPv6 key accepted before the bubble that performs the repair write is compared with the
+broken entry, so an uncorrectable entry gives ``LOOKUP_ERROR`` to those keys without a host hit.
+With no command executing, that bubble enters the pipeline at most 26 cycles after the key that
+started the repair. An enabled scrubber can post one access ahead of the repair's read and one
+ahead of its write, and a counter access waits for its bubble to reach stage 53, so with the
+scrubber enabled the bound is 130 cycles.
+
+The requesters of commands (0 to 4) rank above the repair, so while a command executes, a repair
+access is posted only in a cycle in which no command access is offered, and never between the read
+and the write of a MEM_INJECT. A command can hold each of the two repair accesses back until it has
+posted its last access, so beside commands no fixed figure applies. Once ``STATUS.CMD_BUSY`` stays
+clear, the repair write comes no later than 130 cycles after the later of the key's acceptance and
+the cycle in which the bit cleared.
 
 A route command that changes an entry marks it from its golden write until its array write, which
 is its commit (see Long-prefix table updates). The mark is set when the command's golden write of
@@ -1350,7 +1377,8 @@ The block keeps a bitmap of the entries in use, cleared by reset. A route is its
 prefix with the bits beyond the length cleared, so two commands whose prefixes differ only beyond
 the length name the same route. A command first reads the golden copy of every entry in use, in
 index order, with ordered reads, and stops at the first entry that holds the route. Reads already
-posted past that entry are ignored, an uncorrectable one included.
+posted past that entry are ignored, an uncorrectable one included. How many are posted is free, so
+their errors may or may not be counted and logged.
 
 .. list-table::
    :header-rows: 1
@@ -1382,9 +1410,8 @@ The walk starts at the root and reads one node per level from ``MEM_ACL_L2`` to 
 A node is empty, internal or a leaf. An internal node names up to three cuts of the key fields and
 a child base, and its child is at ``child_base + {cut0, cut1, cut2}`` in the next level. A leaf
 names a rule row and a mask of up to 8 of the row's 16 slots. IPv4 slot s is half s % 2 of lane
-s / 2 (half 0 in bits 255:0), and IPv6 slot s is lane s. The formats are ``acl_root_t``,
-``acl_internal_t``, ``acl_leaf_t``, ``acl_rule4_t``, ``acl_rule6_t`` and ``acl_action_t`` of the
-package.
+s / 2 (half 0 in bits 255:0), and IPv6 slot s is lane s. The word formats are given in Word formats
+below.
 
 A rule matches when it is valid and every field matches: the top ``len`` bits of the source and
 destination prefixes (length 0 matches every address, and a length above the address width, 33 to
@@ -1447,6 +1474,233 @@ applies also when ``route_enable`` is clear or the key has no route. A redirect 
 valid route result gives LOOKUP_ERROR, as does an out-of-range group or member slot, or an
 uncorrectable group, member slot or next-hop read, made for a redirect, and every LOOKUP_ERROR result has zero fields apart from ``status``, ``tag`` and
 ``flow_hash``. A denied key reads no group, member slot or next-hop word.
+
+Word formats
+~~~~~~~~~~~~
+
+The ACL words are the packed structs ``acl_action_t``, ``acl_root_t``, ``acl_internal_t``,
+``acl_leaf_t``, ``acl_rule4_t`` and ``acl_rule6_t`` of the package. The formats are the same in both
+builds. Bits that no table lists are reserved, and keys ignore them.
+
+.. list-table:: Action (``acl_action_t``, 25 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 24
+     - ``deny``
+     - Deny the key
+   * - 23
+     - ``redirect``
+     - Send the key to ``target``
+   * - 22
+     - ``count``
+     - Count the keys that the rule matches (see Counters)
+   * - 21:18
+     - ``qos``
+     - QoS class
+   * - 17:0
+     - ``target``
+     - Redirect target, a route result
+
+.. list-table:: Root word (``acl_root_t``, 91 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 90
+     - ``valid``
+     - An invalid root applies no ACL
+   * - 89
+     - ``family``
+     - 0 IPv4, 1 IPv6
+   * - 88:64
+     - ``default_action``
+     - Action without a matching rule
+   * - 63:0
+     - ``node``
+     - The tree's first node, a node word as below
+
+Bits 1:0 of every node word hold its kind: 0 empty, 1 internal and 2 leaf. The commands refuse kind
+3, and Tree walk gives what a key does with it. Bits 63:2 of an empty node are ignored.
+
+.. list-table:: Internal node (``acl_internal_t``, 64 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 55:44
+     - ``child_base``
+     - First word of the child block in the next level's bank
+   * - 43:30
+     - ``cut2``
+     - Cut 2, the low bits of the child index
+   * - 29:16
+     - ``cut1``
+     - Cut 1
+   * - 15:2
+     - ``cut0``
+     - Cut 0, the high bits of the child index
+   * - 1:0
+     - ``kind``
+     - 1
+
+.. list-table:: Cut (``acl_cut_t``, 14 bits within the node word)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 13:11
+     - ``field``
+     - Key field, by the codes below
+   * - 10:4
+     - ``offset``
+     - Lowest field bit taken
+   * - 3:0
+     - ``width``
+     - Bits taken, 0 for no cut
+
+.. list-table:: Cut field codes
+   :header-rows: 1
+
+   * - Code
+     - Field
+     - Width
+   * - 0
+     - source address
+     - 128
+   * - 1
+     - destination address
+     - 128
+   * - 2
+     - source port
+     - 16
+   * - 3
+     - destination port
+     - 16
+   * - 4
+     - protocol
+     - 8
+   * - 5
+     - DSCP
+     - 6
+   * - 6
+     - TCP flags
+     - 8
+   * - 7
+     - port class (from the profile)
+     - 8
+
+.. list-table:: Leaf (``acl_leaf_t``, 64 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 28:13
+     - ``slot_mask``
+     - Bit s selects slot s of the row
+   * - 12:2
+     - ``row``
+     - Rule row in every lane bank
+   * - 1:0
+     - ``kind``
+     - 2
+
+An IPv4 rule (``acl_rule4_t``) fills half a lane word and an IPv6 rule (``acl_rule6_t``) a whole
+one. Both hold the same fields, and only the prefixes and their lengths differ in width.
+
+.. list-table:: Rules (``acl_rule4_t``, 256 bits, and ``acl_rule6_t``, 512 bits)
+   :header-rows: 1
+
+   * - IPv4 bits
+     - IPv6 bits
+     - Field
+     - Description
+   * - 255
+     - 451
+     - ``valid``
+     - An invalid rule never matches
+   * - 254:230
+     - 450:426
+     - ``action``
+     - The rule's action
+   * - 229:216
+     - 425:412
+     - ``rule_id``
+     - Rule id, also the rule counter index
+   * - 215:200
+     - 411:396
+     - ``rank``
+     - Priority, the lowest wins
+   * - 199:192
+     - 395:388
+     - ``port_class_mask``
+     -
+   * - 191:184
+     - 387:380
+     - ``port_class``
+     -
+   * - 183:176
+     - 379:372
+     - ``tcp_flags_mask``
+     -
+   * - 175:168
+     - 371:364
+     - ``tcp_flags``
+     -
+   * - 167:162
+     - 363:358
+     - ``dscp_mask``
+     -
+   * - 161:156
+     - 357:352
+     - ``dscp``
+     -
+   * - 155:148
+     - 351:344
+     - ``proto_mask``
+     -
+   * - 147:140
+     - 343:336
+     - ``proto``
+     -
+   * - 139:124
+     - 335:320
+     - ``dst_port_hi``
+     - Highest destination port matched
+   * - 123:108
+     - 319:304
+     - ``dst_port_lo``
+     - Lowest destination port matched
+   * - 107:92
+     - 303:288
+     - ``src_port_hi``
+     - Highest source port matched
+   * - 91:76
+     - 287:272
+     - ``src_port_lo``
+     - Lowest source port matched
+   * - 75:70
+     - 271:264
+     - ``dst_len``
+     - Destination prefix length
+   * - 69:64
+     - 263:256
+     - ``src_len``
+     - Source prefix length
+   * - 63:32
+     - 255:128
+     - ``dst_prefix``
+     - Destination prefix
+   * - 31:0
+     - 127:0
+     - ``src_prefix``
+     - Source prefix
 
 Tree walk
 ~~~~~~~~~
@@ -1568,9 +1822,8 @@ A node word is bad when:
 
 - its kind is 3,
 - it is internal and sent with ACL_NODE for level 9,
-- it is internal and a cut of nonzero width has ``offset + width`` above its field's width (128 for
-  addresses, 16 for ports, 8 for protocol, 6 for DSCP, 8 for TCP flags, 8 for port class). The
-  field and offset of a cut of width 0 are not checked,
+- it is internal and a cut of nonzero width has ``offset + width`` above its field's width (see
+  Word formats). The field and offset of a cut of width 0 are not checked,
 - it is internal and its three cut widths add up to more than 8,
 - it is internal and its child block ends beyond the next bank, that is
   ``child_base + 2^(width0 + width1 + width2)`` is above the bank depth,
@@ -1652,6 +1905,7 @@ Errors and the poisoned word
 
 A counter word is read, changed and written back by every increment. A corrected error is logged
 and the corrected value is used, so the next increment or scrub writes the word back clean.
+COUNTER_READ without ``clear`` writes nothing back.
 
 An uncorrectable word is never written back under a fresh codeword. An increment or a scrub read
 of it writes the poisoned codeword instead: data 0 and check bits 0x003 (c0 and c1 set). Its
@@ -1699,8 +1953,9 @@ the walk after the access in progress, and setting it again resumes at ``SCRUB_P
   bits, as an ordered write to the same word.
 - An uncorrectable word is left alone. The read logs it like any other read.
 - Counter words are scrubbed by the same read, which the statistics unit turns into a zero increment
-  with a write-back. The long-prefix compare array is only read, and its own error handling reloads
-  a bad entry. The scrubber writes neither back.
+  with a write-back. The long-prefix compare array is only read. A scrub read of it logs its error
+  but starts no repair, and the first IPv6 key compared with the entry starts one (see Long-prefix
+  table, Errors and repair). The scrubber writes neither back.
 
 An error found by a scrub read is counted and logged like any other, with source 2 (scrubber).
 
@@ -1719,7 +1974,7 @@ the command's own bubbles perform it first.
 With ``SCRUB_TIMER`` = T nonzero, a scrub access that has waited T cycles since it was posted
 requests one forced bubble. The bubble enters the pipeline at the next forced-bubble slot, from
 T + 2 to T + 10 cycles after the post, and takes a key slot like a command bubble (it is counted in
-``BUBBLES``). That bubble performs the access, so each scrubbed word costs at most one key slot and
+``BUBBLES``). That bubble performs the access, so each scrub access costs at most one key slot and
 waits at most T + 10 cycles plus the access stage of its memory (at most 53).
 
 The timer is compared in every cycle with the time the access has waited, so a new value applies
@@ -1730,22 +1985,25 @@ request that has not been made.
 Pass time
 ~~~~~~~~~
 
-The time a word takes is counted between changes of ``SCRUB_POSITION``. With no keys offered,
-every word of memory id m takes the larger of ``SCRUB_INTERVAL`` and R(m) cycles, with R given in
-the table below. The first two words of each memory are the exception. Together they take from 2
-cycles less to 16 cycles more than two words of that memory. The largest case is the rule counters
-with ``SCRUB_INTERVAL`` at or below 4, whose first two words take 24 cycles.
+The time a word takes is counted between changes of ``SCRUB_POSITION``. With no keys offered, every
+clean word of memory id m takes the larger of ``SCRUB_INTERVAL`` and R(m) cycles, with R given in
+the table below. A word that is written back takes a second access as long as its read, so it takes
+the larger of ``SCRUB_INTERVAL`` and 2 x R(m) cycles. A counter word takes no second access, because
+its write-back is part of the read. The first two words of each memory are the exception. Together
+they take from 2 cycles less to 16 cycles more than two words of that memory. The largest case is
+the rule counters with ``SCRUB_INTERVAL`` at or below 4, whose first two words take 24 cycles.
 
-A pass covers every word of every memory with depth, 746,368 words in the full-size build and
-12,064 in the small build. With ``SCRUB_INTERVAL`` at or below 4 the full-size pass takes
-565,888 x 6 + 98,560 x 5 + 81,920 x 4 = 4,215,808 cycles for the words and at most 704 more for
-the first words of the 44 memories, about 4.22 million cycles (10.5 ms at 400 MHz). At 10 it takes
-about 7.46 million cycles (18.7 ms), and at the reset value of 64 about 47.8 million cycles
-(0.12 s).
+A pass covers every word of every memory with depth, 746,368 words in the full-size build and 12,064
+in the small build. The pass figures below are for words without errors. With ``SCRUB_INTERVAL`` at
+or below 4 the full-size pass takes 565,888 x 6 + 98,560 x 5 + 81,920 x 4 = 4,215,808 cycles for the
+words and at most 704 more for the first words of the 44 memories, about 4.22 million cycles (10.5
+ms at 400 MHz). At 10 it takes about 7.46 million cycles (18.7 ms), and at the reset value of 64
+about 47.8 million cycles (0.12 s).
 
 With keys offered in every cycle and ``SCRUB_TIMER`` = 0 a pass never completes. With a timer T
 each word takes one key slot and T + 6 cycles plus the access stage of its memory, rounded up to a
-multiple of 8 because its bubble waits for a forced-bubble slot. We measured this at T = 16 only,
+multiple of 8 because its bubble waits for a forced-bubble slot. A word that is written back takes
+two key slots and twice that time. We measured this at T = 16 only,
 and the table gives those figures. Counter words take at most the figure of stage 53, which is 80
 cycles at T = 16, and their time varies from word to word with the keys (from 26 to 56 cycles in
 our measurement). With every counter word at 80 cycles a full-size pass at T = 16 takes about
@@ -1834,12 +2092,15 @@ and SECDED). ``bit_b`` is ignored without ``two_bits``.
   divides the keys that see the old word from those that see the flipped one. The read is logged if
   the stored word already holds an error.
 - A counter memory gets one access with ``flip`` set, which the statistics unit applies in its
-  read-modify-write pipeline, so no increment between a read and a write is lost.
+  read-modify-write pipeline, so no increment between a read and a write is lost. The access logs
+  no error, even when the word already holds one.
 
-No other write can come between the inject's read and its write. Commands execute one at a time,
-the scrubber posts nothing while a command executes, and a scrub write-back whose read came before
-the inject's read is either posted before the inject's read or dropped. An inject therefore never
-undoes a newer write, and it never needs to be retried.
+No other access can come between the inject's read and its write. From the post of the read until
+the post of the write, the maintenance queue accepts only the inject's accesses, so no other
+requester can post in between, a long-prefix repair and the scrubber included. Accesses posted
+earlier are performed before the read, because the queue keeps posting order, and a scrub
+write-back whose read came before the inject's read is either posted before the inject's read or
+dropped. An inject therefore never undoes a newer write, and it never needs to be retried.
 
 The completion has status OK, data 0 and one beat. BAD_COMMAND, with nothing changed, is returned for
 a memory id with no depth, an address at or above the memory's depth, a ``bit_a`` above W + r, or
