@@ -146,8 +146,8 @@ The perform decision is taken one cycle ahead of the access, from the slot one s
 access stage (``slot_sm1`` of ``uaru_ecc_ram``), and registered. The enable, write enable, address
 select and check bits of the array are therefore flops in the access cycle, and the write data and
 address come straight from the head register. This keeps the ``min_seq`` compare and the head
-decode out of the cycle that drives the macro pins. Before this change the compare drove the enables
-of a trie bank's 193 macro tiles in the same cycle and missed the clock by 6.1 ns. For the same
+decode out of the cycle that drives the macro pins. With the compare in the access cycle, the enables
+of a trie bank's 193 macro tiles missed the clock by 6.1 ns in synthesis. For the same
 reason each memory registers the init bus, so a clear lands one cycle after the init engine names
 the word, and the lookup read enable goes to the array ungated, since a lookup never meets a
 maintenance access or init (the memory's checker asserts both).
@@ -160,7 +160,7 @@ three cycles from its access on and cannot perform the old head twice. Accesses 
 least four cycles apart. The ``HeadDelay``
 parameter of ``uaru_ecc_ram`` gives the copy's delay, and a unit without a copy sets it to 0.
 
-The visibility rules below are unchanged, because the access is still performed while the bubble is
+The visibility rules below hold because the access is performed while the bubble is
 in the memory's access stage, with keys ahead of it already read and keys behind it not yet.
 
 - Every command access, reads included, is performed in posting order, each in a bubble no older than

@@ -144,10 +144,9 @@ module uaru_mem_inject
   // SEQUENCE
   // ---------------------------------------------------------------------------
   // A table word takes a raw read and a raw write of the flipped codeword. No
-  // other write can be posted between them: commands run one at a time, and
-  // the scrubber posts only while no command executes. A counter word takes
-  // one flip access that the statistics pipeline applies, so no increment is
-  // lost.
+  // other access can be posted between them, because the arbiter grants only
+  // the inject from its read to its write. A counter word takes one flip
+  // access that the statistics pipeline applies, so no increment is lost.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= INJECT_IDLE;
