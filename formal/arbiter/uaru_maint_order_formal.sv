@@ -371,7 +371,7 @@ module uaru_maint_order_formal
   always_comb begin
     if (rst_n)
       a_none_lost :
-      assert ((32'(shadow_count_q) == 32'(u_arbiter.queue_count) + 32'(fabric_ram_head.valid)));
+      assert ((32'(shadow_count_q) == 32'(u_arbiter.queue_count) + 32'(u_arbiter.head_valid)));
   end
 
   // The first bubble to enter after the head arrived performs it at the latest

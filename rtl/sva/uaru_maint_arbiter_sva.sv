@@ -19,7 +19,8 @@ module uaru_maint_arbiter_sva
     input logic        [  BubbleSeqW-1:0] done_seq,
     input logic                           post_valid,
     input logic        [             2:0] queue_count,
-    input logic                           inject_open_q
+    input logic                           inject_open_q,
+    input logic                           head_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -88,7 +89,7 @@ module uaru_maint_arbiter_sva
 
   // Each posted access is performed once: posted minus performed is what waits
   assert property (@(posedge clk) disable iff (!rst_n)
-    posted_total - performed_total == 32'(queue_count) + 32'(fabric_ram_head.valid));
+    posted_total - performed_total == 32'(queue_count) + 32'(head_valid));
 
   // The ACL version bits are no memory and are flipped at the intake
   assert property (@(posedge clk) disable iff (!rst_n) fabric_ram_head.valid |-> mem_is_built(
@@ -147,5 +148,6 @@ bind uaru_maint_arbiter uaru_maint_arbiter_sva u_uaru_maint_arbiter_sva (
     .done_seq             (done_seq),
     .post_valid           (post_valid),
     .queue_count          (queue_count),
-    .inject_open_q        (inject_open_q)
+    .inject_open_q        (inject_open_q),
+    .head_valid           (head_valid)
 );

@@ -20,7 +20,8 @@ module uaru_maint_order_sva
     input slot_t                          output_fabric_slot_retire,
     input logic                           head_performed,
     input logic        [  BubbleSeqW-1:0] done_seq,
-    input logic        [             2:0] queue_count
+    input logic        [             2:0] queue_count,
+    input logic                           head_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -163,8 +164,9 @@ module uaru_maint_order_sva
   assert property (head_performed |->
                    (shadow_count_q != '0) && (fabric_ram_head.req == shadow_q[0]));
 
+  // The head register counts while it is hidden from the memories after a counter read
   a_none_lost :
-  assert property (32'(shadow_count_q) == 32'(queue_count) + 32'(fabric_ram_head.valid));
+  assert property (32'(shadow_count_q) == 32'(queue_count) + 32'(head_valid));
 
   // ---------------------------------------------------------------------------
   // PROGRESS
@@ -224,5 +226,6 @@ bind uaru_maint_arbiter uaru_maint_order_sva u_uaru_maint_order_sva (
     .output_fabric_slot_retire(output_fabric_slot_retire),
     .head_performed           (head_performed),
     .done_seq                 (done_seq),
-    .queue_count              (queue_count)
+    .queue_count              (queue_count),
+    .head_valid               (head_valid)
 );
