@@ -800,6 +800,25 @@ Tests
        entry must be logged by a key lookup and read back clean, and each next-hop word must read
        back with exactly its one flipped bit, corrected. A strict expected failure: the repair's
        write lands inside an inject and the checker stops the run in round 0 (CR-19)
+   * - ``test_top_maint_spacing::test_top_maint_spacing[counter_read_beside_repair]``
+     - small
+     - The /0 routes of both families to next hop 2, IPv4 keys offered in about 3 cycles of 10
+       and the scrubber off. In 192 rounds a MEM_INJECT plants a single-bit error in a random
+       compare entry, one IPv6 key meets it 20 cycles later and starts its repair, and a
+       COUNTER_READ of next-hop or rule counter 2, with and without clear, has its beat accepted
+       4 to 11 cycles after that key, every spacing on both memories with and without clear 6
+       times. Every command must complete OK within the specification's bound (3,016 clocks in a
+       round, two repair accesses included), every counter word and result must match the model,
+       each entry must read back clean with its golden data, and ECC_CORRECTED must rise once
+       per IPv6 key. A command with no completion after twice its bound fails the test with the
+       STATUS read then
+   * - ``test_top_maint_spacing::test_top_maint_spacing[mem_read_beside_counter_scrub]``
+     - small
+     - No keys, SCRUB_INTERVAL 0 and the scrubber on, after MEM_WRITE of two random words in
+       each of ids 0 to 41. In two passes, while SCRUB_POSITION is in ids 42 and 43, MEM_READ of
+       planted or random words of ids 0 to 41 one after another (about 250 per pass). Each must
+       complete OK within 3,064 clocks with the codeword the model holds and a zero syndrome, and
+       a command with no completion after twice that fails the test
    * - ``test_top_spec_full::test_spec_full[full_exact_tables_full]``
      - full
      - The exact-match tables full, under IPv6 traffic. The 128-entry long-prefix table is filled
