@@ -2,7 +2,6 @@
 single-bit errors all at once, checked by the model and the scoreboard."""
 
 import os
-import random
 
 import cocotb
 
@@ -23,7 +22,7 @@ from builder import (
     random_plan,
     random_prefix,
 )
-from env import UaruEnv, ready_bursts, ready_random
+from env import UaruEnv, ready_bursts, ready_random, stimulus_random
 from review_support import (
     child_address,
     errlog_entry,
@@ -176,10 +175,10 @@ class Stress:
         self.seed = seed
         self.steps = steps
         self.array_injects = array_injects
-        self.rng = random.Random(seed)
-        self.key_rng = random.Random(seed * 8 + 1)
-        self.port_rng = random.Random(seed * 8 + 2)
-        self.csr_rng = random.Random(seed * 8 + 3)
+        self.rng = stimulus_random(seed)
+        self.key_rng = stimulus_random(seed * 8 + 1)
+        self.port_rng = stimulus_random(seed * 8 + 2)
+        self.csr_rng = stimulus_random(seed * 8 + 3)
         self.log = env.log
         self.running = True
         self.tag = 0x1000

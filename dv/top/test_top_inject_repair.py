@@ -3,16 +3,9 @@ import pytest
 from runner import run_top
 
 CASES = [
-    pytest.param(
-        "test_inject_beside_repair",
-        id="inject_beside_repair",
-        marks=pytest.mark.xfail(
-            strict=True,
-            reason="a long-prefix repair started by keys that meet an injected compare-entry error posts its "
-            "write between the read and the write of a following MEM_INJECT of a next-hop word, which the "
-            "interface specification rules out and a_inject_no_write_between asserts",
-        ),
-    ),
+    pytest.param("test_inject_beside_repair", id="inject_beside_repair"),
+    pytest.param("test_queued_injects_same_entry", id="queued_injects_same_entry"),
+    pytest.param("test_queued_injects_other_entry", id="queued_injects_other_entry"),
 ]
 
 
