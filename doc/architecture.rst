@@ -183,7 +183,7 @@ Read responses return on one bus, the OR of the response registers of all memori
 responses must never fall in one cycle, or neither requester would recognise its own. A counter bank
 answers six cycles after its done, and every other memory at least three cycles after it first sees
 a head. After the done of a counter read, the arbiter therefore hides from the memories, for three
-cycles, a head that is a read of any other memory. Counter reads and writes of any memory are not
+cycles, a head that is a read of any other memory. Writes, and reads of a counter bank, are not
 held, so consecutive counter scrub words keep their pace.
 
 Tables

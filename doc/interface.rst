@@ -456,12 +456,11 @@ returns them under check bits computed over all 32 bits. Keys ignore them.
 Command checks
 ~~~~~~~~~~~~~~
 
-Each opcode has the fixed beat count of the table. A command whose ``beats`` field differs from it,
-whose ``tlast`` does not arrive on exactly that beat, or whose opcode is unknown completes with
-BAD_COMMAND. The block then discards beats up to and including the next ``tlast`` and takes the beat
-after it as a new header. Commands are framed by ``tlast`` alone, so a command runs from its header
-to the first beat with ``tlast``, the header's own ``tlast`` included, and COMMANDS counts the beats
-accepted with ``tlast``. Other BAD_COMMAND cases:
+Commands are framed by ``tlast`` alone. A command runs from its header to the first beat with
+``tlast``, which can be the header itself, and the beat after it is taken as the next header. Each
+opcode has the fixed beat count of the table. A command whose ``beats`` field differs from it, whose
+``tlast`` does not arrive on exactly that beat, or whose opcode is unknown completes with BAD_COMMAND
+once its ``tlast`` has arrived. Other BAD_COMMAND cases:
 
 - ROUTE_*: an IPv4 length above 32, an IPv6 length above 128, or a route result that is not valid
   (ROUTE_ADD and ROUTE_MOD). A valid route result is defined in Pointers beyond a table.
@@ -1015,9 +1014,9 @@ Registers
      - 0x00000200
      - Profile of ingress class c, see below
 
-Counters wrap unless marked saturating. IRQ_STATUS bit 3
-is set when the last beat of a BAD_COMMAND completion is handed over. A bubble takes its key slot in
-a cycle in which ``s_key_axis_tready`` is low.
+Counters wrap unless marked saturating. IRQ_STATUS bit 3 is set when the last beat of a BAD_COMMAND
+completion is handed over. A bubble takes its key slot in a cycle in which ``s_key_axis_tready`` is
+low.
 
 A write of 1 to an IRQ_STATUS bit clears it. An event that sets the bit in the cycle in which the
 write takes effect wins, so the bit stays set. ``irq`` changes in the same cycle as IRQ_STATUS, and
@@ -1312,19 +1311,18 @@ rate. One entry is repaired at a time, and errors seen during a repair are logge
 uses requester 5 of the maintenance queue, and its accesses carry no commit and are not reported to
 the host.
 
-Every IPv6 key accepted before the bubble that performs the repair write is compared with the
-broken entry, so an uncorrectable entry gives ``LOOKUP_ERROR`` to those keys without a host hit.
-With no command executing, that bubble enters the pipeline at most 26 cycles after the key that
-started the repair. An enabled scrubber can post one access ahead of the repair's read and one
-ahead of its write, and a counter access waits for its bubble to reach stage 53, so with the
-scrubber enabled the bound is 130 cycles.
+With no command executing and the scrubber disabled, the bubble that performs the repair write
+enters the pipeline at most 26 cycles after the key that started the repair. With the scrubber
+enabled the bound is 130 cycles, because the scrubber can post one access ahead of the repair's
+read and one ahead of its write, and a counter access waits for its bubble to reach the counters'
+access stage.
 
 The requesters of commands (0 to 4) rank above the repair, so while a command executes, a repair
 access is posted only in a cycle in which no command access is offered, and never between the read
 and the write of a MEM_INJECT. A command can hold each of the two repair accesses back until it has
 posted its last access, so beside commands no fixed figure applies. Once ``STATUS.CMD_BUSY`` stays
-clear, the repair write comes no later than 130 cycles after the later of the key's acceptance and
-the cycle in which the bit cleared.
+clear, the bound with the scrubber enabled applies again, counted from the later of the key's
+acceptance and the cycle in which the bit cleared.
 
 A route command that changes an entry marks it from its golden write until its array write, which
 is its commit (see Long-prefix table updates). The mark is set when the command's golden write of
@@ -1523,8 +1521,8 @@ builds. Bits that no table lists are reserved, and keys ignore them.
      - ``node``
      - The tree's first node, a node word as below
 
-Bits 1:0 of every node word hold its kind: 0 empty, 1 internal and 2 leaf. The commands refuse kind
-3, and Tree walk gives what a key does with it. Bits 63:2 of an empty node are ignored.
+Bits 1:0 of every node word hold its kind: 0 empty, 1 internal and 2 leaf (kind 3 is covered in
+Tree walk). Bits 63:2 of an empty node are ignored.
 
 .. list-table:: Internal node (``acl_internal_t``, 64 bits)
    :header-rows: 1
@@ -1954,8 +1952,8 @@ the walk after the access in progress, and setting it again resumes at ``SCRUB_P
 - An uncorrectable word is left alone. The read logs it like any other read.
 - Counter words are scrubbed by the same read, which the statistics unit turns into a zero increment
   with a write-back. The long-prefix compare array is only read. A scrub read of it logs its error
-  but starts no repair, and the first IPv6 key compared with the entry starts one (see Long-prefix
-  table, Errors and repair). The scrubber writes neither back.
+  but starts no repair, because only keys start repairs (see Long-prefix table, Errors and repair).
+  The scrubber writes neither back.
 
 An error found by a scrub read is counted and logged like any other, with source 2 (scrubber).
 
@@ -2000,14 +1998,13 @@ words and at most 704 more for the first words of the 44 memories, about 4.22 mi
 ms at 400 MHz). At 10 it takes about 7.46 million cycles (18.7 ms), and at the reset value of 64
 about 47.8 million cycles (0.12 s).
 
-With keys offered in every cycle and ``SCRUB_TIMER`` = 0 a pass never completes. With a timer T
-each word takes one key slot and T + 6 cycles plus the access stage of its memory, rounded up to a
+With keys offered in every cycle and ``SCRUB_TIMER`` = 0 a pass never completes. With a timer T each
+word takes one key slot and T + 6 cycles plus the access stage of its memory, rounded up to a
 multiple of 8 because its bubble waits for a forced-bubble slot. A word that is written back takes
-two key slots and twice that time. We measured this at T = 16 only,
-and the table gives those figures. Counter words take at most the figure of stage 53, which is 80
-cycles at T = 16, and their time varies from word to word with the keys (from 26 to 56 cycles in
-our measurement). With every counter word at 80 cycles a full-size pass at T = 16 takes about
-41.2 million cycles (0.10 s).
+two key slots and twice that time. We measured this at T = 16 only, and the table gives those
+figures. Counter words take at most the figure of stage 53, which is 80 cycles at T = 16, and their
+time varies from word to word with the keys (from 26 to 56 cycles in our measurement). With every
+counter word at 80 cycles a full-size pass at T = 16 takes about 41.2 million cycles (0.10 s).
 
 .. list-table::
    :header-rows: 1
@@ -2065,10 +2062,10 @@ our measurement). With every counter word at 80 cycles a full-size pass at T = 1
      - 4
      - 80 at most
 
-``make test`` measures these figures in the small build (``test_scrub_rules[scrub_pass_time]``)
-at ``SCRUB_INTERVAL`` 0, 1, 4, 5 and 10 over a whole pass and its wrap, at 64 over ids 0 and 1,
-and with keys at T = 16 over ten words of every memory from its third word on. In the small build
-a pass took 69,301 cycles at 4 or below and 120,646 cycles at 10.
+``make test`` measures these figures in the small build at ``SCRUB_INTERVAL`` 0, 1, 4, 5 and 10 over
+a whole pass and its wrap, at 64 over ids 0 and 1, and with keys at T = 16 over ten words of every
+memory from its third word on. In the small build a pass took 69,301 cycles at 4 or below and
+120,646 cycles at 10.
 
 Write-back and the drop rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
