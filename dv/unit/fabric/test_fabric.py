@@ -13,7 +13,8 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from packing import (ECC_EVENT, INIT_BUS, MAINT_DONE, MAINT_HEAD, MAINT_PERF,  # noqa: E402
-                     MAINT_REQ, MAINT_RSP, MEM_BARRIER, REQ_SCRUB, SLOT, seq_ge)
+                     MAINT_REQ, MAINT_RSP, MEM_BARRIER, REQ_ACL, REQ_HOST, REQ_INJECT,
+                     REQ_REPAIR, REQ_ROUTE, REQ_SCRUB, REQ_STATS, SLOT, seq_ge)
 from unit_build import REPO, filelist, package, run_unit  # noqa: E402
 
 NUM_REQUESTER = 7
@@ -22,6 +23,11 @@ RETIRE_STAGE = 53
 QUEUE_LIMIT = 5  # head register plus four queue entries
 MAX_DEPTH_SMALL = 2048  # deepest memory of the small build
 POP_SHOWN, POP_UNCORR, POP_CORR, POP_NONE = 0, 1, 2, 3  # log that a pop removes from
+COUNTER_MEMS = (42, 43)  # rule and next-hop counters
+COUNTER_STAGE = 53
+COUNTER_RSP_AFTER_DONE = 6  # counter banks answer six cycles after their done
+RAM_RSP_AFTER_HEAD = 3  # any other memory, from the first cycle it sees the head
+RSP_HOLD = COUNTER_RSP_AFTER_DONE - RAM_RSP_AFTER_HEAD  # cycles a read head is hidden
 
 
 async def reset(dut, ready=1):
@@ -91,18 +97,40 @@ class OrderBench:
         self.barriers = 0
         self.reads = 0
         self.backpressure = 0
+        self.inject_open = False  # an inject read is posted and its write is not
+        self.inject_pairs = False  # requester 4 offers a read, then a write, like the executor
+        self.rsp_hold = 0  # cycles left in which a read of a non-counter memory is hidden
+        self.hidden_cycles = 0
+        self.held_cycles = 0
+        self.log = []  # (cycle, event, request)
+        self.head_shown = {}  # cycle -> head valid as seen by the memories
+        self.mem_pool = list(mems)
 
     def new_request(self, requester):
         rng = self.rng
+        if self.inject_pairs and requester == REQ_INJECT:
+            return self.inject_request(write=self.inject_open)
         if rng.random() < 0.08:
             mem = MEM_BARRIER
         else:
-            mem = rng.choice(list(self.mems))
+            mem = rng.choice(self.mem_pool)
         return dict(requester=requester, mem=mem, addr=rng.randrange(1 << 12),
                     write=int(rng.random() < 0.6), raw=int(rng.random() < 0.1),
                     commit=int(rng.random() < 0.2), clear=0, flip=0,
                     wcheck=rng.getrandbits(16),
                     wdata=rng.getrandbits(64))
+
+    def inject_request(self, write):
+        mem = self.rng.choice([mem for mem in self.mems if mem not in COUNTER_MEMS])
+        return dict(requester=REQ_INJECT, mem=mem, addr=self.rng.randrange(1 << 12),
+                    write=int(write), raw=1, commit=int(write), clear=0, flip=0,
+                    wcheck=self.rng.getrandbits(16), wdata=self.rng.getrandbits(64))
+
+    @staticmethod
+    def hidden_by_hold(request):
+        # Counter reads, writes and barriers go on, because none of them can meet a counter response
+        return (not request["write"] and request["mem"] not in COUNTER_MEMS
+                and request["mem"] != MEM_BARRIER)
 
     async def cycle_once(self, bubble_prob, post_prob, others_prob):
         dut = self.dut
@@ -129,14 +157,20 @@ class OrderBench:
         # head as registered at the last edge. A performed head stays up for one more
         # cycle, in which it is popped and must not be performed again.
         waiting = len(self.posted) - self.performed
+        hidden = (waiting > 0 and self.rsp_hold > 0
+                  and self.hidden_by_hold(self.posted[self.performed]))
+        if hidden:
+            self.hidden_cycles += 1
         head = MAINT_HEAD.unpack(int(dut.fabric_ram_head.value))
-        assert head["valid"] == int(waiting > 0), (self.cycle, "head valid", waiting)
+        self.head_shown[self.cycle] = head["valid"]
+        assert head["valid"] == int(waiting > 0 and not hidden), (
+            self.cycle, "head valid", waiting, hidden)
         assert head["min_seq"] == self.min_seq, (self.cycle, head["min_seq"], self.min_seq)
         # a waiting scrub access asks the intake for no bubble
         needs_bubble = any(request["requester"] != REQ_SCRUB for request in self.posted[self.performed:])
         assert int(dut.fabric_intake_queue_busy.value) == int(needs_bubble), self.cycle
         performed = None
-        if waiting and self.in_flight is None:
+        if waiting and self.in_flight is None and not hidden:
             expected = self.posted[self.performed]
             assert MAINT_REQ.unpack(head["req"]) == expected, (self.cycle, "head out of order")
             if expected["mem"] == MEM_BARRIER:
@@ -165,33 +199,52 @@ class OrderBench:
             self.cycle, MAINT_PERF.unpack(int(dut.fabric_req_perf.value)))
         assert int(dut.fabric_req_retired_seq.value) == self.retired_seq, self.cycle
         ready = int(dut.fabric_req_ready.value)
+        # between an inject's read and its write only the inject is granted
+        eligible = valid & (1 << REQ_INJECT) if self.inject_open else valid
+        if self.inject_open and valid & ~(1 << REQ_INJECT):
+            self.held_cycles += 1
         expected_ready = 0
-        if valid and waiting < QUEUE_LIMIT:
-            expected_ready = valid & -valid
-        assert ready == expected_ready, (self.cycle, bin(valid), bin(ready), waiting)
+        if eligible and waiting < QUEUE_LIMIT:
+            expected_ready = eligible & -eligible
+        assert ready == expected_ready, (self.cycle, bin(valid), bin(ready), waiting,
+                                         self.inject_open)
         if valid and not ready:
             self.backpressure += 1
 
         # state after the edge
         if ready:
             requester = ready.bit_length() - 1
-            self.posted.append(self.offers[requester])
+            request = self.offers[requester]
+            self.posted.append(request)
             self.offers[requester] = None
+            self.log.append((self.cycle, "post", request))
+            if request["requester"] == REQ_INJECT:
+                self.inject_open = not request["write"]
         self.expect_perf = 0
         if performed:
             request, slot = performed
             if self.last_seq is not None:
                 assert seq_ge(slot["seq"], self.last_seq), (self.cycle, "older bubble")
             self.last_seq = slot["seq"]
+            self.log.append((self.cycle, "perform", request))
             if request["mem"] == MEM_BARRIER:
                 self.barriers += 1
             elif not request["write"]:
+                # responses at the memories' own latencies, merged by OR at the top
                 self.reads += 1
-                self.rsp_due[self.cycle + 2] = MAINT_RSP.pack(
+                if request["mem"] in COUNTER_MEMS:
+                    due = self.cycle + 1 + COUNTER_RSP_AFTER_DONE
+                else:
+                    due = self.cycle + RAM_RSP_AFTER_HEAD
+                assert due not in self.rsp_due, (self.cycle, "two read responses meet", due)
+                self.rsp_due[due] = MAINT_RSP.pack(
                     valid=1, requester=request["requester"], mem=request["mem"],
                     addr=request["addr"], rdata=request["wdata"] ^ 0x5A5A)
+        counter_read_done = False
         if popping:
             request, slot = popping
+            self.log.append((self.cycle, "done", request))
+            counter_read_done = (request["mem"] in COUNTER_MEMS and not request["write"])
             self.performed += 1
             self.min_seq = slot["seq"]
             self.expect_perf = MAINT_PERF.pack(
@@ -199,6 +252,10 @@ class OrderBench:
                 commit=request["commit"], seq=slot["seq"], key_num=slot["key_num"])
         elif seq_ge(self.retired_seq, self.min_seq):
             self.min_seq = self.retired_seq
+        if counter_read_done:
+            self.rsp_hold = RSP_HOLD
+        elif self.rsp_hold:
+            self.rsp_hold -= 1
         self.in_flight = performed
         retiring = self.pipe.bubble_at(RETIRE_STAGE)
         if retiring:
@@ -210,6 +267,9 @@ class OrderBench:
             if (len(self.posted) == self.performed and not any(self.offers)
                     and self.in_flight is None):
                 return
+            # the inject executor follows every read with its write
+            if self.inject_open and self.offers[REQ_INJECT] is None:
+                self.offers[REQ_INJECT] = self.inject_request(write=True)
             await self.cycle_once(0.5, 0.0, 0.0)
         raise AssertionError(f"{len(self.posted) - self.performed} accesses never performed")
 
@@ -289,6 +349,187 @@ async def arbiter_reset_mid_traffic(dut):
     for _ in range(800):
         await bench.cycle_once(0.3, 0.5, 0.05)
     await bench.drain(2000)
+
+
+# ---------------------------------------------------------------------------
+# RESPONSE SPACING AND INJECT HOLD
+# ---------------------------------------------------------------------------
+DIRECT_STAGE = 4
+DIRECT_MEMS = {mem: DIRECT_STAGE for mem in (0, 5, 12) + COUNTER_MEMS}
+
+
+def access(requester, mem, write=0, raw=0, addr=0x21):
+    return dict(requester=requester, mem=mem, addr=addr, write=write, raw=raw, commit=write,
+                clear=0, flip=0, wcheck=0, wdata=mem << 16 | addr)
+
+
+async def idle(bench, cycles):
+    """Every slot a bubble, so a head shown at a memory is performed in that cycle."""
+    for _ in range(cycles):
+        await bench.cycle_once(1.0, 0.0, 0.0)
+
+
+async def offer_in_turn(bench, requests, settle=40):
+    """One request per cycle, each taken in the cycle it is offered."""
+    for request in requests:
+        bench.offers[request["requester"]] = request
+        await bench.cycle_once(1.0, 0.0, 0.0)
+        assert bench.offers[request["requester"]] is None, (bench.cycle, "offer not taken")
+    await idle(bench, settle)
+
+
+def event_cycle(bench, event, request):
+    cycles = [cycle for cycle, kind, logged in bench.log if kind == event and logged is request]
+    assert len(cycles) == 1, (event, request["mem"], cycles)
+    return cycles[0]
+
+
+def assert_hidden_after(bench, done):
+    """The head is hidden in the RSP_HOLD cycles after a counter read's done, then shown."""
+    shown = [bench.head_shown[done + offset] for offset in range(1, RSP_HOLD + 2)]
+    assert shown == [0] * RSP_HOLD + [1], (done, shown)
+
+
+@cocotb.test()
+async def arbiter_counter_read_spacing(dut):
+    """After a counter read's done, a read of another memory waits three cycles, and writes,
+    counter reads and barriers go on. A second counter read starts the three cycles again."""
+    rng = random.Random(25)
+    await reset(dut)
+    bench = OrderBench(dut, rng, DIRECT_MEMS)
+    await idle(bench, RETIRE_STAGE + 4)
+    rule_counter, nh_counter = COUNTER_MEMS
+
+    # counter read, then a read of a trie root
+    counter_read = access(REQ_STATS, rule_counter)
+    table_read = access(REQ_HOST, 5)
+    await offer_in_turn(bench, [counter_read, table_read])
+    done = event_cycle(bench, "done", counter_read)
+    assert_hidden_after(bench, done)
+    assert event_cycle(bench, "perform", table_read) == done + RSP_HOLD + 1
+
+    # a write of another memory is not held, and the read behind it waits for the rest
+    counter_read = access(REQ_STATS, nh_counter)
+    table_write = access(REQ_ROUTE, 12, write=1)
+    table_read = access(REQ_HOST, 0)
+    await offer_in_turn(bench, [counter_read, table_write, table_read])
+    done = event_cycle(bench, "done", counter_read)
+    assert event_cycle(bench, "perform", table_write) == done + 1
+    assert bench.head_shown[done + RSP_HOLD] == 0
+    assert event_cycle(bench, "perform", table_read) == done + RSP_HOLD + 1
+
+    # a second counter read is not held, and the wait starts again from its done
+    first_read = access(REQ_STATS, rule_counter)
+    second_read = access(REQ_SCRUB, nh_counter)
+    table_read = access(REQ_HOST, 12)
+    await offer_in_turn(bench, [first_read, second_read, table_read])
+    first_done = event_cycle(bench, "done", first_read)
+    second_done = event_cycle(bench, "done", second_read)
+    assert event_cycle(bench, "perform", second_read) == first_done + 1
+    assert_hidden_after(bench, second_done)
+    assert event_cycle(bench, "perform", table_read) == second_done + RSP_HOLD + 1
+
+    # a barrier is not held either
+    counter_read = access(REQ_STATS, rule_counter)
+    barrier = access(REQ_ACL, MEM_BARRIER)
+    table_read = access(REQ_HOST, 5)
+    await offer_in_turn(bench, [counter_read, barrier, table_read])
+    done = event_cycle(bench, "done", counter_read)
+    assert event_cycle(bench, "perform", barrier) == done + 1
+    assert event_cycle(bench, "perform", table_read) == done + RSP_HOLD + 1
+
+    # a counter write and a table read start no wait
+    counter_write = access(REQ_HOST, rule_counter, write=1)
+    first_read = access(REQ_HOST, 5)
+    second_read = access(REQ_ROUTE, nh_counter)
+    third_read = access(REQ_ACL, 0)
+    await offer_in_turn(bench, [counter_write, first_read, second_read, third_read])
+    assert event_cycle(bench, "perform", first_read) == event_cycle(bench, "done",
+                                                                     counter_write) + 1
+    assert event_cycle(bench, "perform", second_read) == event_cycle(bench, "done",
+                                                                      first_read) + 1
+    assert_hidden_after(bench, event_cycle(bench, "done", second_read))
+    # a write or barrier between takes two of the cycles, its perform and its done
+    assert bench.hidden_cycles == 3 * RSP_HOLD + 2 * (RSP_HOLD - 2), bench.hidden_cycles
+
+
+@cocotb.test()
+async def arbiter_inject_hold(dut):
+    """Between the post of an inject read and the post of its write, every other requester
+    waits, and then they are taken in priority order. A reset ends the wait."""
+    rng = random.Random(26)
+    await reset(dut)
+    bench = OrderBench(dut, rng, DIRECT_MEMS)
+    await idle(bench, RETIRE_STAGE + 4)
+    others = [REQ_HOST, REQ_ROUTE, REQ_ACL, REQ_STATS, REQ_REPAIR, REQ_SCRUB]
+
+    inject_read = access(REQ_INJECT, 5, raw=1)
+    await offer_in_turn(bench, [inject_read], settle=0)
+    requests = {requester: access(requester, 12, write=requester % 2, addr=requester)
+                for requester in others}
+    for requester, request in requests.items():
+        bench.offers[requester] = request
+    await idle(bench, 30)
+    assert event_cycle(bench, "done", inject_read) < bench.cycle
+    assert all(bench.offers[requester] is requests[requester] for requester in others)
+
+    # the write is taken ahead of the lower requester numbers, then everyone in turn
+    inject_write = access(REQ_INJECT, 5, write=1, raw=1)
+    bench.offers[REQ_INJECT] = inject_write
+    await idle(bench, 30)
+    read_post = event_cycle(bench, "post", inject_read)
+    write_post = event_cycle(bench, "post", inject_write)
+    assert write_post == read_post + 31
+    posts = [(cycle, logged) for cycle, kind, logged in bench.log
+             if kind == "post" and cycle > read_post]
+    assert [logged["requester"] for _, logged in posts] == [REQ_INJECT] + others
+    assert posts[1][0] == write_post + 1
+    assert bench.held_cycles == 31, bench.held_cycles  # the write's post cycle too
+
+    # an inject read and a repair offered together: the read first, then the repair waits
+    inject_read = access(REQ_INJECT, 0, raw=1)
+    repair_read = access(REQ_REPAIR, 0)
+    bench.offers[REQ_INJECT] = inject_read
+    bench.offers[REQ_REPAIR] = repair_read
+    await idle(bench, 12)
+    assert bench.offers[REQ_REPAIR] is repair_read
+
+    # reset with the repair still waiting: the first offer after it is taken
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.req_fabric_valid.value = 0
+    dut.ram_fabric_done.value = 0
+    dut.ram_fabric_rsp.value = 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench = OrderBench(dut, rng, DIRECT_MEMS)
+    repair_read = access(REQ_REPAIR, 0)
+    await offer_in_turn(bench, [repair_read], settle=RETIRE_STAGE + 4)
+    assert event_cycle(bench, "post", repair_read) == 0
+
+
+@cocotb.test()
+async def arbiter_rules_random(dut):
+    """Random traffic with counter reads at their own stage and inject read and write pairs:
+    no two read responses meet, and no other requester is taken inside an inject."""
+    rng = random.Random(27)
+    await reset(dut)
+    mems = random_memories(rng)
+    mems.update({mem: COUNTER_STAGE for mem in COUNTER_MEMS})
+    bench = OrderBench(dut, rng, mems)
+    bench.mem_pool = list(mems) + list(COUNTER_MEMS) * 6
+    bench.inject_pairs = True
+    for phase in range(8):
+        bubble_prob = [0.125, 0.5, 0.05, 0.9][phase % 4]
+        for _ in range(1000):
+            await bench.cycle_once(bubble_prob, 0.1, 0.06)
+    await bench.drain(2000)
+    injects = sum(1 for _, kind, logged in bench.log
+                  if kind == "post" and logged["requester"] == REQ_INJECT)
+    dut._log.info("posted %d reads %d hidden cycles %d held cycles %d injects %d",
+                  len(bench.posted), bench.reads, bench.hidden_cycles, bench.held_cycles, injects)
+    assert bench.hidden_cycles > 40 and bench.held_cycles > 100 and injects > 15
 
 
 # ---------------------------------------------------------------------------
@@ -558,7 +799,8 @@ async def error_log_pop_select(dut):
 
 
 TESTCASES = ["arbiter_ordering", "arbiter_upstream_after_downstream", "arbiter_seq_wrap",
-             "arbiter_reset_mid_traffic", "init_engine_walk", "init_engine_ready_early",
+             "arbiter_reset_mid_traffic", "arbiter_counter_read_spacing", "arbiter_inject_hold",
+             "arbiter_rules_random", "init_engine_walk", "init_engine_ready_early",
              "init_engine_reset_mid_walk", "error_log_merge_and_overflow", "error_log_random",
              "error_log_pop_select"]
 
