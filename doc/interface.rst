@@ -2064,7 +2064,7 @@ counter word at 80 cycles a full-size pass at T = 16 takes about 41.2 million cy
 
 ``make test`` measures these figures in the small build at ``SCRUB_INTERVAL`` 0, 1, 4, 5 and 10 over
 a whole pass and its wrap, at 64 over ids 0 and 1, and with keys at T = 16 over ten words of every
-memory from its third word on. In the small build a pass took 69,301 cycles at 4 or below and
+memory from its third word on. In the small build a pass took 69,302 cycles at 4 or below and
 120,646 cycles at 10.
 
 Write-back and the drop rule
