@@ -522,30 +522,35 @@ Findings
        traffic and single-bit MEM_INJECT into tables in use) leaves a command in execution forever
        on some seeds: ``STATUS.CMD_BUSY`` stays set, no completion comes, and the block goes on
        forcing one bubble in eight. Seen for COUNTER_READ, host and trie ROUTE_ADD and long-prefix
-       ROUTE_DEL. The same seeds pass with the scrubber off, whose counter reads set up the timing.
+       ROUTE_DEL, and, with the scrubber off, for a COUNTER_READ 4 to 11 cycles after an IPv6 key
+       that starts a long-prefix repair.
      - Hang
-     - Open, RTL unchanged. Every memory's read response is ORed onto one bus in the maintenance
-       arbiter, which holds only if no two responses meet. The counter banks answer six cycles
-       after their done and every other memory one cycle after, and the arbiter takes the next
-       access at a counter read's done, so a read of another memory five cycles later lands in
-       the same cycle. The merged response matches neither read, and both requesters wait
-       forever. The fix holds a read of any other memory out of the queue's head for six cycles
-       after a counter read's done.
-     - ``test_top_stress[counter_read_hang]`` and ``test_top_stress[host_insert_hang]``, strict
-       expected failures.
+     - Fixed. The read responses of all memories are merged by OR. The counter banks answer six
+       cycles after their done and every other memory at least three cycles after it first sees a
+       head, so a read of another memory performed soon after a counter read could answer in the
+       same cycle, and neither requester would recognise the merged word. After a counter read's
+       done the maintenance arbiter now hides the head of a read of any other memory for three
+       cycles. Writes and counter reads are not held. The arbiter's checker tracks when every
+       performed read is due and asserts that no two are due in one cycle and that each answer
+       comes exactly then.
+     - ``test_top_maint_spacing[counter_read_beside_repair]`` and
+       ``[mem_read_beside_counter_scrub]``, ``test_top_stress[counter_read_hang]`` and
+       ``[host_insert_hang]``, the fabric unit test ``arbiter_counter_read_spacing`` and
+       ``arbiter_rules_random``. The layout of ``uaru_maint_arbiter`` and the whole-block
+       ``make synth`` ran on the changed RTL (Synthesis and timing).
    * - CR-19
      - In the same stress run, the repair of a long-prefix compare entry that keys met with a
        single-bit error posts its write between the read and the write of a MEM_INJECT of another
        word, which the specification rules out.
      - Ordering. When both reach one entry, the inject's write undoes the repair and leaves the
-       entry uncorrectable (read from the RTL, not run)
-     - Open, RTL unchanged. The long-prefix repair is started by keys, so neither the one-command
-       rule nor the scrubber's hold-off covers it, and the maintenance arbiter grants by priority
-       between the inject's read and its write. The fix is a hold in the arbiter, set when an
-       inject's read is posted and cleared with its write, during which only the inject is granted.
-     - ``test_top_stress[inject_beside_repair]`` and ``test_top_inject_repair[inject_beside_repair]``,
-       strict expected failures, both stopped by the checker assertion
-       ``a_inject_no_write_between``.
+       entry uncorrectable, and keys get LOOKUP_ERROR until the next repair
+     - Fixed. The long-prefix repair is started by keys, so neither the one-command rule nor the
+       scrubber's hold-off covers it. The maintenance arbiter now grants only the inject from the
+       post of its raw read to the post of its write.
+     - ``test_top_inject_repair[inject_beside_repair]``, ``[queued_injects_same_entry]`` and
+       ``[queued_injects_other_entry]``, ``test_top_stress[inject_beside_repair]``, the fabric
+       unit test ``arbiter_inject_hold``, all stopped by ``a_inject_no_write_between`` on the RTL
+       before the fix
 
 Results
 -------
@@ -553,8 +558,7 @@ Results
 The covered-by column names tests and runs. ``make ci``, which ``.ci/run`` calls, runs the suite of
 ``make test`` on the coverage builds, ``make formal`` and ``make mutants``. Every test, proof and
 mutant named above runs in CI except the full-size host table fill. No test named above is
-skipped, and the only ones marked as expected failures are those of CR-18 and CR-19, which are
-open. These named runs are outside CI, and each row that names
+skipped, and none is marked as an expected failure. These named runs are outside CI, and each row that names
 one says so:
 
 - ``make hostfill``, the full-size host table fill (``test_cuckoo_fill_full``, the one test marked

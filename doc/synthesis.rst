@@ -187,10 +187,11 @@ Results
 Whole block at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` ran on commit ffb0c03, whose RTL is the release RTL (that of b162fbf, with the
-completion stream's bad-command pulse at the handover). It shared the machine with the top-level
-tests of other work at a load average of up to 10, so Yosys took 1 h 31 min of wall time (5,739 s of
-CPU time) and 7.2 GB, and the report 1 min and 5.6 GB. The whole target took 1 h 35 min.
+``make synth`` ran on commit 7ea4c33, whose RTL is the current RTL: the maintenance arbiter with
+the response hold after counter reads and the inject window. The only later RTL change is a comment
+in ``uaru_mem_inject``. The run shared the machine with two unit layouts, a small-build synthesis and
+top-level tests at a load average of up to 10. Yosys took 1 h 53 min of wall time and 6.9 GB, and
+the whole target 2 h 0 min.
 
 .. list-table::
    :header-rows: 1
@@ -198,21 +199,21 @@ CPU time) and 7.2 GB, and the report 1 min and 5.6 GB. The whole target took 1 h
    * - Figure
      - Value
    * - Standard cells
-     - 1,402,397 (197,911.9 um2)
+     - 1,400,623 (197,638.8 um2)
    * - Macros
      - 3,337 (5,219,058.3 um2): 1,376 fakeram7_2048x39, 1,922 fakeregfile_128x64, 35
        fakeram7_128x64, 2 fakeram7_256x256, 2 fakeregfile_64x64
    * - Total area
-     - 5,416,970.3 um2
+     - 5,416,697.1 um2
    * - Worst setup slack at WC, 2,500 ps, before placement
-     - +522.3 ps, no negative slack
+     - +566.4 ps, no negative slack
 
 The worst path runs from register to register, through the carry chain of the CSR block's 64-bit
-key counter into ``keys_q[63]``, and the result counter's chain follows at +566.1 ps. The run of
-commit 328e5ac, before the interrupt change, had the result counter worst at +538.2 ps with 1,400,467
-cells. The two counters are the same logic, and ABC maps their OR chains a little differently from
-run to run. No port path is among the worst endpoints. ``m_cpl_axis_tready`` reaches IRQ_STATUS bit 3
-through one AO21 cell at +1,920.8 ps.
+result counter into ``results_q[63]``, and the key counter's chain follows at +618.3 ps. The two
+counters are the same logic, and ABC maps their OR chains a little differently from run to run (the
+run of commit ffb0c03, before the arbiter change, had the key counter worst at +522.3 ps with
+1,402,397 cells). No port path is among the worst endpoints. ``m_cpl_axis_tready`` reaches
+IRQ_STATUS bit 3 through one AO21 cell at +1,915.6 ps.
 
 .. list-table::
    :header-rows: 1
@@ -222,60 +223,60 @@ through one AO21 cell at +1,920.8 ps.
      - Worst setup slack
    * - ``u_host_if`` (the CSR counters)
      - 13,118
-     - +522.3 ps
+     - +566.4 ps
    * - ``u_scrub``
      - 830
-     - +739.5 ps
+     - +760.0 ps
    * - ``u_route_lookup`` (trie, host table, long-prefix compare)
      - 165,239
-     - +805.5 ps
+     - +761.7 ps
    * - ``u_route_engine``
      - 153,663
-     - +835.9 ps
-   * - ``u_fabric``
-     - 6,338
-     - +898.2 ps
-   * - ``u_acl_walk``
-     - 21,405
-     - +954.9 ps
-   * - ``u_nexthop``
-     - 7,665
-     - +1,008.6 ps
+     - +823.3 ps
    * - ``u_stats``
      - 303,204
-     - +1,030.3 ps
+     - +903.5 ps
+   * - ``u_acl_walk``
+     - 21,405
+     - +968.2 ps
+   * - ``u_nexthop``
+     - 7,665
+     - +971.5 ps
+   * - ``u_fabric``
+     - 6,347
+     - +986.1 ps
    * - ``u_acl_leaf``
      - 42,773
-     - +1,258.1 ps
+     - +1,201.7 ps
    * - ``u_acl_cmd``
      - 2,188
-     - +1,269.2 ps
-   * - ``u_key_intake``
-     - 3,532
-     - +1,346.6 ps
-   * - ``u_result_out``
-     - 1,272
-     - +1,551.9 ps
-   * - Flops with generated names
-     - 44
-     - +1,552.9 ps
+     - +1,249.5 ps
    * - ``u_mem_inject``
      - 2,176
-     - +1,593.2 ps
+     - +1,308.3 ps
+   * - ``u_key_intake``
+     - 3,532
+     - +1,362.7 ps
+   * - ``u_result_out``
+     - 1,272
+     - +1,550.6 ps
    * - ``u_counter_exec``
      - 282
-     - +1,712.1 ps
+     - +1,692.1 ps
+   * - Flops with generated names
+     - 44
+     - +1,704.0 ps
    * - ``u_reset_sync``
      - 6
      - +2,370.8 ps
 
-The macro inputs of every memory meet with at least +1,247.2 ps: the trie banks from +1,247.2 ps
-(level 3) to +1,404.2 ps (level 11), the 192-tile level-4 bank +1,269.3 ps, the trie root
-+1,342.2 ps, the route result memory +1,294.1 ps, the host slot banks +1,320.8 ps or more, the
-long-prefix golden copy +1,503.6 ps, the ACL lanes +1,313.6 ps or more, the ACL levels +1,457.4 ps
-or more, the next-hop, group and member memories +1,489.4 ps or more, the allocator maps
-+1,785.4 ps or more, the result FIFO +2,143.2 ps and the 1,536- and 384-tile counter banks
-+2,026.5 ps. The report gives one line per memory and per unit.
+The macro inputs of every memory meet with at least +1,230.3 ps: the trie banks from +1,230.3 ps
+(level 7) to +1,379.5 ps (level 10), the 192-tile level-4 bank +1,277.8 ps, the trie root
++1,366.6 ps, the route result memory +1,350.6 ps, the host slot banks +1,326.6 ps or more, the
+long-prefix golden copy +1,551.0 ps, the ACL lanes +1,294.4 ps or more, the ACL levels +1,476.4 ps
+or more, the next-hop, group and member memories +1,490.2 ps or more, the allocator maps
++1,804.1 ps or more, the result FIFO +2,143.2 ps and the 1,536- and 384-tile counter banks
++2,024.6 ps. The report gives one line per memory and per unit.
 
 .. list-table::
    :header-rows: 1
@@ -284,20 +285,20 @@ or more, the next-hop, group and member memories +1,489.4 ps or more, the alloca
      - Inputs to registers, depth
      - Registers to outputs, depth
    * - Key
-     - +1,768.5 ps, 5 (``s_key_axis_tvalid`` to ``credit_count_q``)
+     - +1,771.4 ps, 5 (``s_key_axis_tvalid`` to ``credit_count_q``)
      - +1,870.2 ps, 1
    * - Result
-     - +1,551.9 ps, 9 (``m_result_axis_tready`` to ``head_q``)
+     - +1,550.6 ps, 9 (``m_result_axis_tready`` to ``head_q``)
      - +1,738.4 ps, 3
    * - Command
-     - +1,777.0 ps, 4 (``s_cmd_axis_tvalid`` to ``last_count_q``)
+     - +1,756.3 ps, 5 (``s_cmd_axis_tvalid`` to ``last_count_q``)
      - +1,844.2 ps, 2
    * - Completion
-     - +1,661.2 ps, 8 (``m_cpl_axis_tready`` to ``used_q``)
-     - +1,841.7 ps, 1
+     - +1,673.3 ps, 7 (``m_cpl_axis_tready`` to ``read_ptr_q``)
+     - +1,827.5 ps, 1
    * - CSR
      - +1,779.9 ps, 5 (``s_csr_axil_wvalid`` to ``w_data_q``)
-     - +1,818.7 ps, 2
+     - +1,821.6 ps, 2
    * - Interrupt
      - none
      - +1,881.9 ps, 1
@@ -334,6 +335,11 @@ are these.
 
 Earlier whole-block runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on commit ffb0c03, the RTL before the response hold and the inject window, met by
++522.3 ps on the key counter's carry chain (1,402,397 cells, 3,337 macros, 5,416,970.3 um2), with
+every other unit at +739.5 ps or more, every memory's macro inputs at +1,247.2 ps or more and every
+port group at +1,551.9 ps or more. Yosys took 1 h 31 min and 7.2 GB there.
 
 ``make synth`` on the RTL of commit 24b409a, before the register resets, met by +583.3 ps on the
 same counter path (1,396,511 cells, 3,337 macros), with every unit at +583.3 ps or more, every
@@ -850,8 +856,9 @@ The rows below ran with the steps of ``make pnr`` for one unit (``finish`` and t
 gate-level test and a CI run, at a load average of up to 30. The commit is the one whose RTL and
 ``syn/config.mk`` the run read. The RTL of each unit is the same on every later commit, except where
 a row says so. We checked this with ``git diff`` over the files of each unit's module tree between
-its row's commit and the current RTL: the only later change to those files is a whitespace-only
-Verible reformat, after which every file's token text is unchanged. Slack is with the extracted parasitics, and wall time and peak memory are for the
+its row's commit and the current RTL: the only later changes to those files are a whitespace-only
+Verible reformat, after which every file's token text is unchanged, and a comment in
+``uaru_mem_inject``. The change to ``uaru_maint_arbiter`` was laid out again in its own row. Slack is with the extracted parasitics, and wall time and peak memory are for the
 whole ``finish`` run, from ``/usr/bin/time -v``.
 
 .. list-table::
@@ -1251,17 +1258,19 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 61 min, 10.1 GB
      - Passed at the first attempt, ``NUM_CORES=3`` beside two other layouts
    * - ``uaru_maint_arbiter``
-     - ffb0c03
-     - 23,819
+     - 7ea4c33
+     - 21,582
      - none
-     - 8,757.6 um2, 34.1 %
-     - +898.9 ps, +1,316.6 ps
-     - +29.2 ps, +19.5 ps
+     - 8,195.9 um2, 34.6 %
+     - +887.6 ps, +1,348.7 ps
+     - +30.3 ps, +20.1 ps
      - 0
      - 579
-     - 81 min, 8.7 GB
-     - Passed at the first attempt, ``NUM_CORES=3`` beside two other layouts. We held its router
-       stopped for 24 minutes of that time while memory ran short
+     - 91 min, 7.9 GB
+     - Passed, ``NUM_CORES=2`` beside the whole-block synthesis and another layout, on the RTL with
+       the response hold and the inject window. We held its router stopped for about 18 minutes of
+       that time while memory ran short. The RTL of commit ffb0c03 had passed at the first attempt
+       with +898.9 ps and +29.2 ps at WC
    * - ``uaru_ecc_ram.lp_golden``
      - ffb0c03
      - 20,175

@@ -788,18 +788,28 @@ Tests
        ``[host_insert_hang]``
      - small
      - The same run on seeds 9101 and 17, and on seed 102 with 3,000 steps and no errors planted
-       in the long-prefix compare array, strict expected failures listed in the known issues of
-       the README. On the first a COUNTER_READ never completes, on the second a long-prefix
-       repair posts a write between the read and the write of a MEM_INJECT, and on the third a
-       host ROUTE_ADD never completes
+       in the long-prefix compare array. These seeds once left a COUNTER_READ and a host
+       ROUTE_ADD in execution for good and put a long-prefix repair's write inside a MEM_INJECT
+       (CR-18 and CR-19), and each must now pass every check of ``[mixed]``
    * - ``test_top_inject_repair::test_top_inject_repair[inject_beside_repair]``
      - small
      - Four IPv6 /80 routes with the scrubber off, in 8 rounds of 1,200 keys at full rate, each
        followed by one MEM_INJECT of a route's compare entry and four of next-hop words that no
        route uses. Every completion must be OK and every result must match the model. The compare
        entry must be logged by a key lookup and read back clean, and each next-hop word must read
-       back with exactly its one flipped bit, corrected. A strict expected failure: the repair's
-       write lands inside an inject and the checker stops the run in round 0 (CR-19)
+       back with exactly its one flipped bit, corrected
+   * - ``test_top_inject_repair::test_top_inject_repair[queued_injects_same_entry]`` and
+       ``[queued_injects_other_entry]``
+     - small
+     - IPv6 trie routes of VRF 0 and no long-prefix route, IPv6 keys in every cycle. In each
+       round a single-bit MEM_INJECT of compare entry i is followed 0 to 11 cycles later by a
+       second one of entry j, j equal to i with another bit or another entry, so that the repair
+       that keys start for entry i meets the second inject. Both injects must complete OK, every
+       result must match the model, ECC_UNCORRECTABLE must rise by the number of LOOKUP_ERROR
+       results, the log must name only entries i and j, and raw MEM_READ of both entries in the
+       compare array and the golden copy must show the zero codeword after the traffic. The
+       checker ``a_inject_no_write_between`` stops the run if any write lands between an
+       inject's read and its write
    * - ``test_top_maint_spacing::test_top_maint_spacing[counter_read_beside_repair]``
      - small
      - The /0 routes of both families to next hop 2, IPv4 keys offered in about 3 cycles of 10
@@ -1148,13 +1158,10 @@ Running the tests
 
 ``make test`` runs ``build/venv/bin/python -m pytest -q -n $(JOBS) --dist loadgroup --durations=30
 -m "not long" --ignore=dv/gate dv`` with pytest-xdist and the per-test limits given below, one
-worker per core by default (``make test JOBS=3`` for fewer). It runs 352 of the 355 tests that
-pytest collects in ``dv``: 76 model tests, 18 scoreboard tests, 45 unit tests and 213 top-level
+worker per core by default (``make test JOBS=3`` for fewer). It runs 359 of the 362 tests that
+pytest collects in ``dv``: 76 model tests, 18 scoreboard tests, 48 unit tests and 217 top-level
 tests, five of which check the review helpers without a build. That is every test except the two
-marked ``long`` and the netlist test in ``dv/gate``. Four tests are marked as strict expected
-failures because they show RTL faults: ``test_top_stress[counter_read_hang]``,
-``[inject_beside_repair]`` and ``[host_insert_hang]``, and
-``test_top_inject_repair[inject_beside_repair]`` (see the known issues of the README).
+marked ``long`` and the netlist test in ``dv/gate``. No test is marked as an expected failure.
 One ``long`` test is ``dv/top/test_top_spec_full.py::test_spec_full_result_memory``, the route
 result memory fill at full size (see Not yet covered). The other is
 ``dv/unit/cuckoo/test_cuckoo.py::test_cuckoo_fill_full``, the host

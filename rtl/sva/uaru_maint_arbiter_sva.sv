@@ -12,6 +12,7 @@ module uaru_maint_arbiter_sva
     input logic        [NumRequester-1:0] fabric_req_ready,
     input maint_head_t                    fabric_ram_head,
     input maint_done_t                    ram_fabric_done,
+    input maint_rsp_t                     ram_fabric_rsp,
     input logic                           barrier_hit,
     input logic                           barrier_done,
     input slot_t                          intake_fabric_slot_s1,
@@ -127,6 +128,53 @@ module uaru_maint_arbiter_sva
     inject_open_q |-> (fabric_req_ready & ~(NumRequester'(1) << REQ_INJECT)) == '0);
 
   // RESPONSE SPACING
+  // Every performed read is answered on the merged bus exactly once, one cycle
+  // after its done, or six for a counter bank, and no two answers are due in
+  // one cycle.
+  localparam int unsigned DueSlots = 6;
+  localparam int unsigned DueSlotW = $clog2(DueSlots);
+
+  logic    [DueSlots-1:0] due_q;
+  mem_id_e                due_mem_q   [DueSlots];
+  logic    [DueSlots-1:0] due_shifted;
+  logic    [DueSlots-1:0] due_next;
+  mem_id_e                due_mem_next[DueSlots];
+  logic                   read_done;
+  logic    [DueSlotW-1:0] due_slot;
+
+  assign read_done = head_performed && !fabric_ram_head.req.write && (fabric_ram_head.req.mem !=
+      MEM_BARRIER) && (fabric_ram_head.req.mem != MEM_ACL_VERSION);
+  assign due_slot = mem_is_counter(fabric_ram_head.req.mem) ? DueSlotW'(DueSlots - 1) : '0;
+
+  assign due_shifted = due_q >> 1;
+
+  always_comb begin
+    due_next = due_shifted;
+    for (int unsigned slot = 0; slot < DueSlots; slot++) begin
+      due_mem_next[slot] = (slot + 1 < DueSlots) ? due_mem_q[slot+1] : MEM_TRIE_L1;
+    end
+    if (read_done) begin
+      due_next[due_slot] = 1'b1;
+      due_mem_next[due_slot] = fabric_ram_head.req.mem;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q <= '0;
+      for (int unsigned slot = 0; slot < DueSlots; slot++) due_mem_q[slot] <= MEM_TRIE_L1;
+    end else begin
+      due_q     <= due_next;
+      due_mem_q <= due_mem_next;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_done |-> !due_shifted[due_slot]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ram_fabric_rsp.valid == due_q[0]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) due_q[0] |-> ram_fabric_rsp.mem == due_mem_q[0]);
+
   // A head once shown to the memories stays shown until it is performed
   assert property (@(posedge clk) disable iff (!rst_n)
     fabric_ram_head.valid && !head_performed |=> fabric_ram_head.valid);
@@ -141,6 +189,7 @@ bind uaru_maint_arbiter uaru_maint_arbiter_sva u_uaru_maint_arbiter_sva (
     .fabric_req_ready     (fabric_req_ready),
     .fabric_ram_head      (fabric_ram_head),
     .ram_fabric_done      (ram_fabric_done),
+    .ram_fabric_rsp       (ram_fabric_rsp),
     .barrier_hit          (barrier_hit),
     .barrier_done         (barrier_done),
     .intake_fabric_slot_s1(intake_fabric_slot_s1),

@@ -87,7 +87,7 @@ class OrderBench:
         self.offers = [None] * NUM_REQUESTER  # request held on each requester
         self.posted = []  # requests in posting order
         self.performed = 0  # accesses popped from the head
-        self.in_flight = None  # (request, slot) performed last cycle, popped this cycle
+        self.in_flight = None  # (request, slot, cycles to its done) of the access performed
         self.last_seq = None
         self.min_seq = 0
         self.retired_seq = 0
@@ -181,9 +181,10 @@ class OrderBench:
             if slot and seq_ge(slot["seq"], self.min_seq):
                 performed = (expected, slot)
 
-        # memories report their access from a register one cycle later, the arbiter
-        # does barriers itself
-        popping = self.in_flight
+        # a table memory decides a stage ahead and reports its access from a register,
+        # two cycles after the decision, a counter bank one cycle after, and the
+        # arbiter does barriers itself
+        popping = self.in_flight[:2] if self.in_flight and self.in_flight[2] == 1 else None
         if popping and popping[0]["mem"] != MEM_BARRIER:
             dut.ram_fabric_done.value = MAINT_DONE.pack(valid=1, seq=popping[1]["seq"],
                                                         key_num=popping[1]["key_num"])
@@ -256,11 +257,23 @@ class OrderBench:
             self.rsp_hold = RSP_HOLD
         elif self.rsp_hold:
             self.rsp_hold -= 1
-        self.in_flight = performed
+        if self.in_flight and self.in_flight[2] > 1:
+            self.in_flight = self.in_flight[:2] + (self.in_flight[2] - 1,)
+        elif performed:
+            self.in_flight = performed + (self.done_delay(performed[0]),)
+        else:
+            self.in_flight = None
         retiring = self.pipe.bubble_at(RETIRE_STAGE)
         if retiring:
             self.retired_seq = retiring["seq"]
         self.cycle += 1
+
+    @staticmethod
+    def done_delay(request):
+        """Cycles from the perform decision to the done that pops the head."""
+        if request["mem"] in COUNTER_MEMS or request["mem"] == MEM_BARRIER:
+            return 1
+        return 2
 
     async def drain(self, limit):
         for _ in range(limit):
@@ -285,7 +298,7 @@ async def arbiter_ordering(dut):
     rng = random.Random(21)
     await reset(dut)
     bench = OrderBench(dut, rng, random_memories(rng))
-    for phase in range(8):
+    for phase in range(16):
         bubble_prob = [0.125, 0.5, 0.05, 0.9][phase % 4]
         for _ in range(600):
             await bench.cycle_once(bubble_prob, 0.5, 0.03)
@@ -415,7 +428,6 @@ async def arbiter_counter_read_spacing(dut):
     await offer_in_turn(bench, [counter_read, table_write, table_read])
     done = event_cycle(bench, "done", counter_read)
     assert event_cycle(bench, "perform", table_write) == done + 1
-    assert bench.head_shown[done + RSP_HOLD] == 0
     assert event_cycle(bench, "perform", table_read) == done + RSP_HOLD + 1
 
     # a second counter read is not held, and the wait starts again from its done
@@ -449,8 +461,9 @@ async def arbiter_counter_read_spacing(dut):
     assert event_cycle(bench, "perform", second_read) == event_cycle(bench, "done",
                                                                       first_read) + 1
     assert_hidden_after(bench, event_cycle(bench, "done", second_read))
-    # a write or barrier between takes two of the cycles, its perform and its done
-    assert bench.hidden_cycles == 3 * RSP_HOLD + 2 * (RSP_HOLD - 2), bench.hidden_cycles
+    # a barrier between takes two of the cycles, its perform and its done, and a table
+    # write takes all three, because its done comes two cycles after its perform
+    assert bench.hidden_cycles == 3 * RSP_HOLD + (RSP_HOLD - 2), bench.hidden_cycles
 
 
 @cocotb.test()
@@ -520,7 +533,7 @@ async def arbiter_rules_random(dut):
     bench = OrderBench(dut, rng, mems)
     bench.mem_pool = list(mems) + list(COUNTER_MEMS) * 6
     bench.inject_pairs = True
-    for phase in range(8):
+    for phase in range(16):
         bubble_prob = [0.125, 0.5, 0.05, 0.9][phase % 4]
         for _ in range(1000):
             await bench.cycle_once(bubble_prob, 0.1, 0.06)
