@@ -33,6 +33,11 @@ three real ``uaru_ecc_ram`` instances (MEM_TRIE_L1, MEM_ROUTE_RESULT and MEM_NEX
   Each request names one of the three memories or MEM_BARRIER. Its requester and a 3-bit running
   count in the address bits make a tag, so the harness knows every outstanding access.
 
+The harness has no counter bank and no inject requester, so the arbiter's hold of a read after a
+counter read and its inject window are never active in the proof. Both are checked in simulation
+only (the arbiter's bound checker and its unit bench). The count of waiting accesses takes the
+arbiter's head register, which stays set while the hold hides the head from the memories.
+
 The harness keeps a reference queue of the tags in posting order and the bubble that performed the
 previous access. That bubble is forgotten once it passes the retire stage, because every bubble
 still in flight is then newer, and a bubble number 2\ :sup:`15` or more behind would otherwise

@@ -128,33 +128,23 @@ figures are in Synthesis and timing, which also says what has not been run.
 
 ## Known issues
 
-- The mixed stress test finds three RTL faults, kept as strict expected failures:
-  - A command can stay in execution forever (`STATUS.CMD_BUSY` set, no completion, one bubble in
-    eight forced) while the scrubber runs. `test_top_stress[counter_read_hang]` shows it for a
-    COUNTER_READ on seed 9101, with single-bit errors planted in long-prefix entries, and
-    `test_top_stress[host_insert_hang]` for an IPv6 /128 ROUTE_ADD on seed 102. Both pass with the
-    scrubber off. Other seeds hang the same way in a next-hop COUNTER_READ, a long-prefix
-    ROUTE_DEL and a trie ROUTE_ADD. The specification bounds every command (Update time). The
-    cause was traced in both cases: the memories' read responses are ORed onto one bus in the
-    maintenance arbiter, the counter banks answer five cycles later than the other memories, and
-    the arbiter starts the next access at a counter read's done, so a read of another memory can
-    answer in the same cycle as the counter. The merged response matches neither read. The fix, a
-    six-cycle hold on reads of other memories after a counter read, is not in this RTL.
-  - The repair of a long-prefix compare entry can post its write between the read and the write
-    of a MEM_INJECT of another word, which the specification rules out (MEM_INJECT) and the checker
-    stops on (`test_top_stress[inject_beside_repair]` on seed 17, and the directed
-    `test_top_inject_repair[inject_beside_repair]`). The repair is started by keys, so neither the
-    one-command rule nor the scrubber's hold-off covers it, and the maintenance arbiter grants by
-    priority between the inject's read and its write. When both reach one entry, the inject's write
-    undoes the repair and leaves the entry uncorrectable, so keys get LOOKUP_ERROR until the next
-    repair (read from the RTL, not run). The fix, a hold in the arbiter from the inject's read to its
-    write, is not in this RTL.
 - `make pnr` has not passed. 36 of its 38 layout units have passed. `uaru_error_log` is a miss
   after two attempts: the kernel killed the first router out of memory at 6.0 GB, and the second
   met setup and hold after global routing (+646.9 ps in the estimate, its best figure) but was
   stopped with 8,854 routing violations open. The router of `uaru_counter_bank.next_hop` was killed
   out of memory at 12.7 GB beside two other layouts, at its first attempt. The detailed router needs
   6 GB to 18 GB on the larger units, so these need the machine to themselves.
+- The two rules of the maintenance arbiter that keep read responses apart and keep every other
+  requester out of a MEM_INJECT are checked in simulation only. The ordering proof's harness has
+  no memory with the counter banks' response time and no inject requester.
+- Between an inject's read and its write the arbiter grants nothing else, so an inject read whose
+  response never came would hold every requester, keys' repairs and the scrubber included, until
+  reset. The arbiter's checker asserts that every performed read is answered when due, but no
+  assertion bounds the length of the inject window itself.
+- On run seed 5 (`UARU_SEED=5`), `test_usecase[uc2_route_changes]` fails its own coverage check
+  ("no host or long-prefix add found its table full"): that seed's random plan never offers an add
+  while all shared slots are held. Every result matched the model. The RTL before the arbiter change
+  fails the same way, and the default seed of the suite passes.
 - Timing after placement of the full-size block has not been run. The units are laid out one by one
   at the small build. The six units above 40,000 cells are laid out as their sub-modules, the host
   table as one of its eight slot banks and the long-prefix array at half its entries, so the logic
