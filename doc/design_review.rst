@@ -568,12 +568,10 @@ one says so:
 - ``make synth``, and the flow's ``synth`` step on one unit or on the small build, as Synthesis and
   timing gives them
 
-The last whole-block ``make synth`` ran on commit ffb0c03, whose RTL is the release RTL (that of
-b162fbf). The host interface's own synthesis, its layout, the reset check and ``make gate`` ran on
-the same RTL. A test that fails is listed in the known issues of the README with its reason.
+The last whole-block ``make synth`` ran on commit 7ea4c33, whose RTL is the current RTL but for one
+comment. The layout of ``uaru_maint_arbiter``, the reset check and ``make gate`` ran on the same RTL.
+A test that fails is listed in the known issues of the README with its reason.
 
-The last CI run that passed every step was the two-core ``.ci/run`` of commit cc058d5 (330 tests,
-every proof and 37 mutant rows, CR-07). Its RTL is the release RTL. Two later changes have not been
-through a recorded run: nine top-level test files that now share helpers of ``review_support.py``,
-and the push-order rule of the reclaim queue checker, which ``reclaim_queue.prove`` and every
-simulation that holds the reclaim queue read.
+The last CI run that passed every step was the clean-clone ``.ci/run`` of commit 8bb3cd6 on eight
+cores (359 tests, every proof and 37 mutant rows). Its RTL and tests are those of this note. The
+two-core figure of CR-07 is from commit cc058d5, with 330 tests.

@@ -1257,6 +1257,21 @@ whole ``finish`` run, from ``/usr/bin/time -v``.
      - 257
      - 61 min, 10.1 GB
      - Passed at the first attempt, ``NUM_CORES=3`` beside two other layouts
+   * - ``uaru_counter_bank.next_hop``
+     - 88e7c49
+     - 25,506
+     - 24 fakeregfile_128x64
+     - 33,431.9 um2, 31.0 %
+     - +760.4 ps, +1,413.6 ps
+     - +36.6 ps, +18.4 ps
+     - 0
+     - 836
+     - about 75 min, 14.6 GB
+     - Passed at the third attempt, ``NUM_CORES=4``. The second attempt ran to global routing and
+       we stopped its detailed router at 14.4 GB in the second iteration (680 violations open) to
+       make room for other runs. The third took that run's global routing and routed it in 30 min
+       beside a small-build synthesis. The counter bank's RTL is the same on every commit since
+       ffb0c03
    * - ``uaru_maint_arbiter``
      - 7ea4c33
      - 21,582
@@ -1315,7 +1330,7 @@ They shared the machine with the whole-block synthesis of the same commit, a CI 
 up to four other layouts. Their wall time is the sum of both parts without the wait. The next-hop
 row includes about 30 minutes in which we held its router stopped while memory ran short.
 
-36 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
+37 of the 38 layout units have passed with the current SDC, the next-hop unit among them with its
 tall core at 50 %, whose router peaked at 6.8 GB where the square core of its earlier attempts took
 more than 9 GB. The rows on commit ffb0c03 ran two or three at a time with ``NUM_CORES`` 2 or 3,
 beside test runs of up to eight other jobs.
@@ -1327,20 +1342,17 @@ its first iteration, while other layouts and a synthesis shared the machine. Alo
 the router needed 17.6 GB and finished in 21 minutes. So the host interface needs about 18 GB and
 cannot share the machine with another large run.
 
-These have not passed:
+This one has not passed:
 
 - ``uaru_error_log`` (23,300 cells), a miss after two attempts. The kernel killed the detailed
   router of its first attempt out of memory at 6.0 GB. Its second attempt met setup and hold after
   global routing (+646.9 ps clock slack in the estimate, its best figure), and we stopped it in the
   second iteration of the detailed router with 8,854 violations open.
-- ``uaru_counter_bank.next_hop``, one attempt. The kernel killed its detailed router out of memory
-  at 12.7 GB, in the first iteration with 3,545 violations open, while two other routers ran. Its
-  sibling ``uaru_counter_bank.rule`` passed with a router of 10.1 GB, so the next-hop bank needs
-  the machine nearly to itself.
 
 The detailed router needs more memory on the larger units than the die-area fit further below
-predicts: 6.0 GB to 10.5 GB on the units of 20,000 to 25,000 cells above, and 17.6 GB on the host
-interface. A unit of this size needs the machine to itself or one other small layout beside it.
+predicts: 6.0 GB to 10.5 GB on the units of 20,000 to 25,000 cells above, 14.6 GB on the next-hop
+counter bank and 17.6 GB on the host interface. A unit of this size needs the machine to itself or
+one other small layout beside it.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
@@ -1759,11 +1771,13 @@ the RTL (see Earlier runs). The check passed on the netlist of commit 9395878 as
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gate`` and the reset check pass on the small netlist of commit b162fbf, whose RTL is the
-release RTL with the bad-command interrupt set at the handover. ``make pnr PNR_UNITS=uaru_host_if``
-ran both after the host interface layout. The flow's ``synth`` step took 35 min of wall time and
-4.3 GB for 711,185 standard cells, every control output was known in the 200 cycles after reset from
-X, and the cocotb test passed in 22 minutes.
+``make gate`` and the reset check pass on the small netlist of commit 0410b27, whose RTL is the
+current RTL with the arbiter's response hold and inject window (the only later RTL change is a
+comment). ``make pnr PNR_UNITS=`` ran both with no unit layout, beside a layout, a CI run and the
+top-level tests. The flow's ``synth`` step took 42 min of wall time and 4.2 GB for 711,396 standard
+cells, every control output was known in the 200 cycles after reset from X, and the cocotb test
+passed in 41 minutes. The netlist of commit b162fbf, before the arbiter change, had passed both
+with 711,185 cells.
 
 The paragraphs below are the earlier netlists.
 
@@ -1880,7 +1894,7 @@ Not run
 
 - A layout of ``uaru_top`` as a whole, because the small build has about 711,000 cells (the netlist
   of commit b162fbf) and the machine has 24 GB. The units were laid out instead, and the glue in ``uaru_top`` was not.
-- The two layouts listed as not passed under "Layouts with the current SDC".
+- The layout of ``uaru_error_log``, listed as not passed under "Layouts with the current SDC".
 - Timing of the full-size build after placement, where the high-fanout nets are buffered
   after placement.
 - ``make pnr`` as one run over the whole unit list with the gate-level part.

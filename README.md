@@ -95,9 +95,11 @@ timing, and the Design review.
 
 ## Measured results
 
-Each row names the make target that measured it and the commit of a run outside CI. The RTL has
-changed since commit b162fbf only by a whitespace-only reformat that leaves the token text of every
-file unchanged, so the runs on b162fbf, ffb0c03 and 4e70085 read the current logic.
+Each row names the make target that measured it and the commit of a run outside CI. After commit
+ffb0c03 the RTL changed in the maintenance arbiter (commit 7ea4c33) and by one comment in
+`uaru_mem_inject`. The host table fill runs in the route engine's own testbench, which holds no
+arbiter, so its figures of commit 4e70085 read the current logic, and so do the layouts of every
+unit but the arbiter.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -111,14 +113,14 @@ file unchanged, so the runs on b162fbf, ffb0c03 and 4e70085 read the current log
 | Host table fill at full size, 65,536 random IPv4 /32 and IPv6 /128 routes into the empty table | 64K routes without TABLE_FULL | all 65,536 completed OK (load 66.7 %), 489 cuckoo moves, 98.0 clocks per insert on average, worst 263 (commit 4e70085) | `make hostfill` (`test_fill_64k`) |
 | Host insert time at 50 % and 90 % load, full size, last 1,024 inserts | use case 2 averages at most 1,600 clocks per update | 99.5 clocks average (worst 167) at 50 %, 336.7 clocks average (worst 2,407) at 90 %, no TABLE_FULL | `make hostfill` (`test_near_full`) |
 | Tables at capacity, full size | the specification's limits | 128 long-prefix routes, then TABLE_FULL; trie level 11 out of memory after 2,045 IPv6 /64 routes; 16,384 IPv4 or 12,288 IPv6 ACL rules switched in under traffic, every result equal to the model | `make test` (`test_top_spec_full`) |
-| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +522.3 ps at WC (the CSR key counter); every other unit +739.5 ps or more, every memory's macro inputs +1,247.2 ps or more, every port group +1,551.9 ps or more; 1,402,397 cells and 3,337 macros (commit ffb0c03) | `make synth` |
-| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 36 of the 38 layout units passed (commits ffb0c03, b162fbf and earlier ones whose unit RTL is the current RTL), worst setup +220.9 ps (`uaru_acl_walk_level.l8` at WC), worst hold +3.3 ps (`uaru_ecc_ram.trie_l4` at BC), no DRC violation; two have not passed (see Known issues) | `make pnr PNR_UNITS=...` |
-| Control outputs after reset from X, small netlist in Icarus | every one known | every one known in all 200 cycles (netlist of commit b162fbf, 711,185 cells) | `make pnr` (the step before `make gate`) |
-| One top-level test on the small netlist in Icarus | passes | passed (netlist of commit b162fbf), in 22 minutes | `make gate` |
-| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,113 of 1,118) and 98.4 % branch (1,459 of 1,482) over 252 simulations of the 351 tests of commit 5d5ef1b (348 passed, 3 strict expected failures); lowest unit the scrubber at 95.6 % line and 89.5 % branch | `make coverage` (in `.ci/run`) |
-| Cover points of the verification plan | every one hit | 60 of 60 (commit 5d5ef1b) | `make coverage` (in `.ci/run`) |
-| CI wall time on 8 cores, clean clone | about 30 min | 1,121 s (18.7 min) for a clean-clone `.ci/run` of commit 167e607 with an empty HOME, 13.2 GB peak. A clean-clone run of commit 5d5ef1b (351 tests), beside no other long job, passed the suite on the coverage builds in 1,496 s, lint, elab, all 12 proofs and 36 of the 37 mutant rows in about 35 min. The proof of M36 ran on past 25 minutes there, because of a reformat of the package that has since been undone (the proof then took 3.3 min) | `.ci/run` |
-| CI wall time on 2 cores, clean clone | below 120 min | 3,797 s (63.3 min) for commit cc058d5 (330 tests) under `taskset -c 0,1` with an empty HOME and nothing else on the machine, 7,445 s of CPU time, 13.2 GB peak. Not measured on the current suite of 352 tests, whose coverage run took 5,974 s of CPU time against 5,063 s then | `taskset -c 0,1 .ci/run` |
+| Worst setup slack, full size, before placement | 0 ps or more at 2,500 ps | +566.4 ps at WC (the CSR result counter); every other unit +760.0 ps or more, every memory's macro inputs +1,230.3 ps or more, every port group +1,550.6 ps or more; 1,400,623 cells and 3,337 macros (commit 7ea4c33) | `make synth` |
+| Layouts of the units, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 37 of the 38 layout units passed (commits 7ea4c33, 88e7c49, ffb0c03, b162fbf and earlier ones whose unit RTL is the current RTL), worst setup +220.9 ps (`uaru_acl_walk_level.l8` at WC), worst hold +3.3 ps (`uaru_ecc_ram.trie_l4` at BC), no DRC violation; `uaru_error_log` has not passed (see Known issues) | `make pnr PNR_UNITS=...` |
+| Control outputs after reset from X, small netlist in Icarus | every one known | every one known in all 200 cycles (netlist of commit 0410b27, whose RTL is the current RTL but for one comment, 711,396 cells) | `make pnr` (the step before `make gate`) |
+| One top-level test on the small netlist in Icarus | passes | passed (netlist of commit 0410b27), in 41 minutes beside other runs | `make gate` |
+| Line and branch coverage of `rtl` without `rtl/sva`, whole suite | 90 % each | 99.6 % line (1,118 of 1,123) and 98.5 % branch (1,467 of 1,490) over the 359 tests of commit 8bb3cd6, all passed; lowest unit the scrubber at 95.6 % line and 89.5 % branch | `make coverage` (in `.ci/run`) |
+| Cover points of the verification plan | every one hit | 60 of 60 (commit 8bb3cd6) | `make coverage` (in `.ci/run`) |
+| CI wall time on 8 cores, clean clone | about 30 min | 1,702 s (28.4 min) for a clean-clone `.ci/run` of commit 8bb3cd6 with an empty HOME, beside the gate-level test in Icarus: the suite of 359 tests on the coverage builds 1,691 s, lint, elab, all 12 proofs and 37 of 37 mutant rows beside it | `.ci/run` |
+| CI wall time on 2 cores, clean clone | below 120 min | 3,797 s (63.3 min) for commit cc058d5 (330 tests) under `taskset -c 0,1` with an empty HOME and nothing else on the machine, 7,445 s of CPU time, 13.2 GB peak. Not measured on the current suite of 359 tests, whose coverage run on 8 cores took 7,657 s of CPU time against 5,063 s then | `taskset -c 0,1 .ci/run` |
 
 The host table figures count clocks from the route engine's acceptance of a ROUTE_ADD to its done
 pulse, in the engine's own testbench, whose emulated fabric gives one bubble in eight clocks while a
@@ -128,12 +130,11 @@ figures are in Synthesis and timing, which also says what has not been run.
 
 ## Known issues
 
-- `make pnr` has not passed. 36 of its 38 layout units have passed. `uaru_error_log` is a miss
+- `make pnr` has not passed. 37 of its 38 layout units have passed. `uaru_error_log` is a miss
   after two attempts: the kernel killed the first router out of memory at 6.0 GB, and the second
   met setup and hold after global routing (+646.9 ps in the estimate, its best figure) but was
-  stopped with 8,854 routing violations open. The router of `uaru_counter_bank.next_hop` was killed
-  out of memory at 12.7 GB beside two other layouts, at its first attempt. The detailed router needs
-  6 GB to 18 GB on the larger units, so these need the machine to themselves.
+  stopped with 8,854 routing violations open. The detailed router needs 6 GB to 18 GB on the larger
+  units, so a layout of that size needs the machine to itself.
 - The two rules of the maintenance arbiter that keep read responses apart and keep every other
   requester out of a MEM_INJECT are checked in simulation only. The ordering proof's harness has
   no memory with the counter banks' response time and no inject requester.
