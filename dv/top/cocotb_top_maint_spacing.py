@@ -6,7 +6,7 @@ from cocotb.triggers import RisingEdge
 
 from builder import Route, TableLoader, random_next_hop
 from env import UaruEnv
-from review_support import key_to
+from review_support import key_to, service_times
 from uaru_model import counter_read, mem_inject, mem_read, mem_write, secded
 from uaru_model.consts import (
     ALL_UNITS,
@@ -62,18 +62,6 @@ POSITION_POLL = 256
 
 def position(value):
     return (value >> 24) & 0x3F, value & 0xFFFFFF
-
-
-def service_times(records):
-    """(record, clocks) from the later of the last beat and the previous completion's tvalid
-    rise to the rise of the command's own completion tvalid."""
-    times = []
-    previous = None
-    for record in records:
-        start = record.last_beat_cycle if previous is None else max(record.last_beat_cycle, previous)
-        times.append((record, record.presented_cycle - start))
-        previous = record.presented_cycle
-    return times
 
 
 def check_bounds(env, bounds):

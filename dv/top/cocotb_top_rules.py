@@ -6,7 +6,18 @@ from cocotb.triggers import FallingEdge
 from builder import Route, TableLoader, colliding_host_addresses, random_next_hop
 from env import UaruEnv
 from pin_access import EdgeLog, PinCsr
-from review_support import ALLOCATORS, AimedKeys, Traffic, alloc_free, check_counters, errlog_entry, ipv4, key_to, stall_phases
+from review_support import (
+    ALLOCATORS,
+    AimedKeys,
+    Traffic,
+    alloc_free,
+    check_counters,
+    errlog_entry,
+    ipv4,
+    key_to,
+    service_times,
+    stall_phases,
+)
 from uaru_model import (
     acl_root,
     acl_rule,
@@ -889,18 +900,6 @@ def host_route_add(command):
         return False
     length, family = command.payload & 0xFF, (command.payload >> 8) & 1
     return length == (32 if family == FAMILY_IPV4 else 128)
-
-
-def service_times(records):
-    """(record, clocks) from the later of the last beat and the previous completion's tvalid
-    rise to the command's own completion tvalid rise."""
-    times = []
-    previous = None
-    for record in records:
-        start = record.last_beat_cycle if previous is None else max(record.last_beat_cycle, previous)
-        times.append((record, record.presented_cycle - start))
-        previous = record.presented_cycle
-    return times
 
 
 def host_bound(budget, moves):

@@ -405,3 +405,15 @@ class CompletionHold(StreamHold):
                 self.clear()
                 continue
             self.sample(self.env.cycle)
+
+
+def service_times(records):
+    """(record, clocks) from the later of the last beat and the previous completion's tvalid
+    rise to the command's own completion tvalid rise."""
+    times = []
+    previous = None
+    for record in records:
+        start = record.last_beat_cycle if previous is None else max(record.last_beat_cycle, previous)
+        times.append((record, record.presented_cycle - start))
+        previous = record.presented_cycle
+    return times
